@@ -1,0 +1,463 @@
+Pasubio-PLP interface specification
+===================================
+
+This document defines what is seen at the ports of ``psb_top`` and between its
+units, in enough detail to write a reference model and tests without reading
+the RTL. Register addresses and fields are in ``registers.rst``, which is part
+of this specification. Types and constants named here (``page_hdr_t``,
+``PAGE_BEATS`` and so on) are defined in ``rtl/psb_pkg.sv``.
+
+Builds
+------
+
+One source serves both builds. ``psb_top`` takes the build parameters and two
+thin wrappers fix them.
+
+============== ========= ========= ======================================
+Parameter      Large     Small     Meaning
+============== ========= ========= ======================================
+``CHANNELS``   16        8         flash channels
+``DIES``       4         4         dies per channel supported
+``ENTRIES``    8,192     2,048     4 KiB write-cache entries
+``AXI_DATA_W`` 256       128       DRAM read data width
+``LANES``      2         1         encoder lanes
+``DECODERS``   2         1         BCH decoders
+``MAX_PAGES``  2,304     768       pages a dump can hold, seal included
+============== ========= ========= ======================================
+
+Clock and reset
+---------------
+
+There is one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. All inputs are synchronous to ``i_clk`` except the power-good
+lines. While ``i_rst_n`` is low every valid and ready output is low and
+``o_pready`` is low. After reset, wcq clears its entry table in a sweep of
+``ENTRIES`` cycles. Until the sweep ends ``o_adm_ready``, ``o_cmp_ready``,
+``o_abn_ready`` and ``o_fl_ready`` stay low and ARM is refused with status
+``NOT_READY``. APB accesses are served from the first cycle after reset.
+
+A reset is a full restart. The entry lists, tag tracker, pool cursors and
+dump state are lost, and the block comes up in IDLE with power not yet
+qualified good. Flash and DRAM contents are outside the block and survive.
+
+Port summary
+------------
+
+PMIC and power manager
+~~~~~~~~~~~~~~~~~~~~~~
+
+================ === ===== ====================================================
+Port             Dir Width Meaning
+================ === ===== ====================================================
+``i_pwr_good``   in  2     power-good comparators, asynchronous, high is good
+``i_vs_valid``   in  1     hold-up voltage sample strobe
+``i_vs_data``    in  12    hold-up voltage sample, unsigned code
+``o_cap_load``   out 1     capacitor health test load enable
+``o_shed_req``   out 8     load-shed request per power domain
+``i_shed_ack``   in  8     load-shed acknowledgment per domain
+================ === ===== ====================================================
+
+DRAM (AXI4 read master)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_axi_ar*`` and ``i_axi_r*`` follow AXI4 for reads only. ARID is the lane
+number, ARLEN gives exactly one 1 KiB burst (63 at 128 bits, 31 at 256 bits),
+ARSIZE is the full bus width and ARBURST is INCR. Every address is 1 KiB
+aligned. At most 16 reads are outstanding at any time. ``o_axi_rready`` is
+high in every cycle outside reset. RRESP other than OKAY on any beat poisons
+the cache slot (or journal or bitmap page) that the beat belongs to.
+
+Flash channels
+~~~~~~~~~~~~~~
+
+Each channel ``c`` has a command queue (``o_fc_cmd*``), a status queue
+(``i_fc_sts*``), a program data stream (``o_fw_t*``) and a read data stream
+(``i_fr_t*``). All four are valid/ready. A command is a ``flash_cmd_t``
+(operation, die, block, page, 8-bit tag) and a status is a ``flash_sts_t``
+(tag, fail).
+
+======================= ============================================================
+Operation               Channel behaviour
+======================= ============================================================
+``FOP_PROGRAM``         the page's 2,132 beats follow on ``o_fw`` of that channel, in
+                        the order of the program commands, with ``o_fw_tlast`` on the
+                        last beat. The die programs after the last beat and then
+                        returns one status with the command's tag.
+``FOP_READ_PAGE``       the die returns the stored 2,132 beats on ``i_fr``, tlast on
+                        the last, then one status.
+``FOP_READ_TRAILER``    the die returns beats 2,112 to 2,131 (the trailer codeword)
+                        on ``i_fr``, tlast on the last, then one status.
+======================= ============================================================
+
+The block keeps at most one operation in flight per die. Pages within a block
+are programmed strictly in increasing page order, each page at most once
+between erases. An erased page reads as all ones. Read data on one channel
+comes back in the order of that channel's read commands. A program status
+with fail set means the page must be treated as not written. What a failed
+page reads back as is undefined (the testbench models leave a decodable
+trailer with a damaged payload, among other things).
+
+Host front end
+~~~~~~~~~~~~~~
+
+================== === ===== =====================================================
+Port               Dir Width Meaning
+================== === ===== =====================================================
+``i_adm_*``        in        admission request with a write tag (valid/ready)
+``i_cmp_*``        in        completion: tag, cache entry, class, 64-bit host tag
+``o_ack_*``        out       acknowledgment: tag and granted flag (valid/ready)
+``i_abn_*``        in        front-end abandon of an admitted tag (valid/ready)
+``i_fl_*``         in        flush event: operation and cache entry (valid/ready)
+``o_quiesce_req``  out 1     asks the front end to stop its flush path
+``i_quiesce_ack``  in  1     front end has stopped flushing
+================== === ===== =====================================================
+
+Firmware
+~~~~~~~~
+
+APB4 slave (``i_psel`` … ``o_pslverr``) with a 16-bit byte address and 32-bit
+data, and a level interrupt ``o_irq``. See ``registers.rst``.
+
+Power monitor
+-------------
+
+Each ``i_pwr_good`` line passes a two-flop synchronizer. A line is enabled by
+``PG_ENABLE``. Power is *qualified good* when every enabled line has been
+sampled high for ``DEBOUNCE_WINDOW + 1`` consecutive cycles, and a *fault* is
+qualified when power is good and any enabled line has been sampled low for
+``FAULT_WINDOW + 1`` consecutive cycles. A high sample restarts the low count
+and a low sample restarts the high count. After reset power is not good, and
+the first qualification raises ``PWR_OK`` without a return event. Every later
+transition from fault to good is a *power return* (a bounce). A fault can only
+be qualified while power is good, so a second dump needs a return in between.
+
+Timing, with W the fault window: if the line goes low and stays low, and t0 is
+the first rising edge of ``i_clk`` at which the synchronizer's first flop
+captures the low level, the fault is qualified (``u_top.pwr_fault`` pulses for
+one cycle) no later than edge t0 + W + 3, which is inside the required W + 4.
+A low pulse that the synchronizer samples low on at most W consecutive edges
+is never qualified, so any glitch shorter than W cycles is ignored. The same
+timing holds for the debounce window and power return. Zero windows are
+refused by the registers.
+
+Voltage samples are filtered by a median of the last five samples and then a
+first-order IIR filter ``y <= y + ((x - y) >>> IIR_SHIFT)`` in signed
+arithmetic with 12 integer bits (no fraction bits). The first median output
+(after five samples) loads ``y`` directly. The energy estimate is
+
+   ``E = (CAP_COEFF * (y*y - V_DROPOUT*V_DROPOUT)) >> 8``
+
+in unsigned arithmetic, and zero when ``y <= V_DROPOUT``. It is valid once the
+filter has been loaded. If no sample arrives for ``STALE_TIMEOUT`` cycles the
+estimate holds its value, ``STALE`` is set and a stale event is logged. The
+next sample clears it. The latency from a sample to the estimate is at most 8
+cycles.
+
+The capacitor health test is not built yet, and ``o_cap_load`` stays low.
+
+Modes
+-----
+
+``MODE`` in the status register shows the sequencer's mode (``mode_e``).
+
+=========== =========================================== ==========
+Mode        Entered by                                  Admission
+=========== =========================================== ==========
+IDLE        reset, RELEASE, end of RESUME               closed
+RESUME      RESUME command in IDLE                      closed
+ARMED       ARM command in IDLE                         open
+FENCE       qualified fault in ARMED                    closed
+SHED        fence closed                                closed
+QUIESCE     shed acknowledged or shed budget expired    closed
+DRAIN       quiesce done and lists frozen               closed
+JOURNAL     every class walked                          closed
+SEAL        journal and bitmap pages issued             closed
+SEALED      seal page completed or could not be placed  closed
+=========== =========================================== ==========
+
+Commands
+~~~~~~~~
+
+Firmware writes a command to the ``CMD`` register. The result appears in
+``CMD_STATUS``. A refused command changes nothing and logs a refused-command
+event.
+
+=========== ================================================================
+Command     Accepted when
+=========== ================================================================
+ARM         mode IDLE, power qualified good, wcq sweep done, configuration
+            valid (``CFG_OK``), and the block pool valid (``POOL_OK``).
+            Refusals, in this order of checks: ``BAD_MODE``, ``NOT_READY``,
+            ``POWER_NOT_OK``, ``BAD_CONFIG``, ``EMPTY_POOL``. An accepted ARM
+            resets the pool cursors to the start of each die's pool list,
+            clears the repeat-dump state and opens admission.
+RELEASE     mode SEALED. The block returns to IDLE with the entry lists
+            intact, drops the shed and quiesce requests, and resumes taking
+            flush events.
+RESUME      mode IDLE. The scan starts and the mode returns to IDLE when it
+            ends.
+=========== ================================================================
+
+Dump sequence
+~~~~~~~~~~~~~
+
+A qualified fault in ARMED closes admission and enters FENCE. The sequencer
+waits for the fence to report closed and enters SHED, where ``o_shed_req`` is
+raised for the domains in ``SHED_MASK``. SHED ends when every requested domain
+has acknowledged or ``SHED_BUDGET`` cycles have passed (shed time-out event).
+QUIESCE raises ``o_quiesce_req`` and ends when ``i_quiesce_ack`` is high or
+``QUIESCE_BUDGET`` cycles have passed (quiesce time-out event), and then
+waits, without a budget, for the fence's completion pipeline and wcq's
+pipeline to empty. The lists are then frozen: the class counts are latched,
+the checkpoint unit clears its entry status, snapshots the journal and bitmap
+ranges and resets its page numbering. The mode enters DRAIN.
+
+A qualified power return in FENCE, SHED or QUIESCE aborts the sequence. Shed
+and quiesce requests drop, admission reopens and the mode returns to ARMED.
+From DRAIN onward a return is only logged, and the dump is always sealed
+(commit-once). ``o_shed_req`` and ``o_quiesce_req`` stay high until RELEASE.
+Requests and acknowledgments are levels: a domain may drop its acknowledgment
+only after its request drops.
+
+DRAIN walks the classes in order 0, 1, 2, 3. Each class's entries come out in
+acknowledgment order (oldest first). Every entry is marked *dump* or *skip*
+by the energy rule below and passed to the checkpoint unit. JOURNAL issues
+the journal and bitmap pages. SEAL waits until every page issued so far has
+completed and then writes the seal page. The mode enters SEALED when the seal
+page completes (seal interrupt) or when it cannot be placed (seal-failed
+status and interrupt).
+
+Energy rule
+~~~~~~~~~~~
+
+At DRAIN start the sequencer loads the running budget
+``B = max(E - ENERGY_RESERVE, 0)`` once, from the estimate at that cycle.
+Entries are decided one at a time in drain order. With ``e = ENERGY_PER_ENTRY``
+and ``F`` the energy of entries marked dump whose pages have not completed,
+an entry is dumped when ``B >= e`` and ``E_now - ENERGY_RESERVE - F >= e``
+(computed without wrap, negative meaning fail) and no earlier entry of this
+dump was skipped for energy and the DRAIN budget has not expired. A dumped
+entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``. The first entry that
+fails cuts the dump (class-cut event): it and every later entry, in its class
+and all later classes, are marked skip. ``ENERGY_PER_ENTRY = 0`` disables the
+energy rule. If the estimate is not valid at DRAIN start, ``B`` is zero.
+
+Repeat dump
+~~~~~~~~~~~
+
+A dump is *incomplete* when its seal records any skipped entry, a truncated
+journal, a page that could not be placed, or when the seal itself failed. A
+fault qualified in SEALED or IDLE after an incomplete dump, and before the
+next ARM, starts a repeat dump: the sequence runs from SHED with generation
+``previous + 1``, continuing in the pool space left. A power return before
+DRAIN aborts it back to the mode it started from. A fault in SEALED or IDLE
+after a complete dump starts nothing.
+
+Host interface and the fence
+----------------------------
+
+Admission
+~~~~~~~~~
+
+``o_adm_ready`` is high only while admission is open (ARMED, fence not
+closed, sweep done). An admission moves its tag into the in-flight set. An
+admission naming a tag that is already in flight is taken and logged as a
+host protocol error, and the tag stays in flight once.
+
+The fence closes within 3 cycles of the qualified fault: ``o_adm_ready`` is
+low from the third cycle after ``u_top.pwr_fault`` pulses at the latest
+(required 8). No admission is accepted after that until admission reopens.
+
+Completion and acknowledgment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion names a tag, a cache entry, a class and a host tag. Every
+accepted completion is answered by exactly one acknowledgment with the same
+tag, in completion order, and frees its tag whatever the answer. The answer
+is *granted* only when all of these hold:
+
+* admission was open in the cycle the completion was accepted,
+* the tag was in flight,
+* the entry was free in wcq (not listed) when the insert was applied.
+
+Otherwise it is *refused* and a host protocol error is logged (a completion
+refused only because the fence was closed logs nothing). A granted
+acknowledgment is issued only after the entry has been inserted at the tail
+of its class list with the next acknowledgment stamp. Completions are still
+accepted after the fence closes, so that their tags are freed, and all of
+them are refused. Completions accepted before the fence closed complete their
+insert and may be granted after it.
+
+An abandon frees an in-flight tag without an acknowledgment. An abandon of a
+tag not in flight is logged as a host protocol error. ``TAGS_IN_FLIGHT``
+shows the in-flight count.
+
+Same-cycle cases: a completion accepted in the same cycle as the qualified
+fault pulse is treated as accepted while open. An admission and a completion
+of the same tag in the same cycle: the completion sees the tag as not in
+flight (refused) and the admission then puts it in flight.
+
+Stamps
+~~~~~~
+
+wcq's stamp counter starts at zero at reset and increases by one for every
+granted insert, never otherwise. The stamp travels with the entry into the
+page header, so firmware can order two copies of one host tag.
+
+Flush events
+~~~~~~~~~~~~
+
+================ ======================================================
+Event            Effect on the entry
+================ ======================================================
+``FLUSH_START``  listed, not in flush: marked in flush, stays listed
+``FLUSH_DONE``   in flush: removed from its list, entry free
+``FLUSH_ABORT``  in flush: back to listed, keeps its list position
+================ ======================================================
+
+Any other combination changes nothing and logs a flush protocol error.
+From the fault (mode FENCE) until the mode returns to ARMED (abort) or IDLE
+(RELEASE), ``o_fl_ready`` is low and flush events wait. This keeps every
+entry that was listed at the fault listed and dumped, and it keeps the front
+end from reusing an entry whose flush finished after the fault, because an
+entry may be reused only once its flush done has been accepted. The quiesce
+acknowledgment must not wait for a pending flush event.
+
+Pages
+-----
+
+A dump is a sequence of pages numbered 0 to N in issue order: data pages,
+then journal pages, then bitmap pages, and the seal last with number N. Each
+page is 2,132 beats: 16 chunk codewords (128 payload beats and 4 parity beats
+each) and a 20-beat trailer codeword (16 header words and 4 parity beats).
+
+Bit and byte order
+~~~~~~~~~~~~~~~~~~
+
+Byte b of a 64-bit beat is bits [8b+7:8b]. A codeword is streamed message
+first, then the 224 parity bits, then 32 zero pad bits. Stream bit s is beat
+s/64, bit s%64, and is the coefficient of x^(n-1-s) in the codeword
+polynomial of length n (8,416 for a chunk, 1,248 for the trailer). The code
+is the narrow-sense binary BCH code over GF(2^14) with field polynomial
+x^14 + x^10 + x^6 + x + 1, alpha = x and t = 16, shortened, systematic. The
+CRC is CRC-32C (Castagnoli, reflected, initial and final XOR 0xFFFFFFFF) over
+bytes in stream order.
+
+Header
+~~~~~~
+
+=========== ============================================ =====================
+Word        bits [31:0]                                  bits [63:32]
+=========== ============================================ =====================
+W0          ``PAGE_MAGIC`` 0x504C5053                    generation
+W1          [11:0] sequence number, [23:16] page type,   zero
+            [27:24] slot valid, [31:28] slot poison
+W2          offset                                       valid length
+W3 + 2s     host tag of slot s, low half                 high half
+W4 + 2s     entry index of slot s                        stamp of slot s
+W11 to W14  zero                                         zero
+W15         CRC-32C of the 120 bytes of W0 to W14        CRC-32C of the payload
+=========== ============================================ =====================
+
+Slot poison s is set when any DRAM beat of payload beats 512s to 512s+511
+returned an error. Fields of slots that are not valid are zero.
+
+================== ========= ===================== ===================================
+Page type          Type code Payload               Header
+================== ========= ===================== ===================================
+data               1         slot s is the 4 KiB   slot fields, offset 0, valid
+                             cache entry of slot   length 4,096 times the valid slots
+                             s, zeros for unused
+                             slots
+journal            2         journal tail bytes    offset in the dumped tail, valid
+                             from the offset,      length, no slots
+                             zero after the valid
+                             length
+bitmap             3         bitmap bytes from     offset in the bitmap, valid
+                             the offset            length, no slots
+seal               4         seal payload          sequence number N, valid length
+                                                   16,384, no slots
+================== ========= ===================== ===================================
+
+Data pages hold four dumped entries each, in drain order, and the last data
+page may hold fewer. Skipped entries take no slot.
+
+Journal and bitmap
+~~~~~~~~~~~~~~~~~~
+
+The journal is a ring of ``JOURNAL_SIZE`` bytes at ``JOURNAL_BASE`` (size a
+multiple of 1 KiB). At the freeze the tail from ``JOURNAL_START`` to
+``JOURNAL_END`` is snapshotted, with the start rounded down and the end
+rounded up to 1 KiB. Its length is ``(end - start) mod size``, or the whole
+ring when start equals end and ``JOURNAL_FULL`` is set. A tail longer than 2
+MiB keeps its newest 2 MiB and is marked truncated. Journal page j covers
+tail bytes 16,384j onward (DRAM ring offset ``(start + 16,384j) mod size``,
+wrapping). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
+of 1 KiB, at most 64 KiB). When ``JOURNAL_BUDGET`` cycles of the JOURNAL
+phase pass, no further journal page is issued and the journal is marked
+truncated (journal time-out event), but bitmap pages are still written.
+
+Seal payload
+~~~~~~~~~~~~
+
+The seal payload is 2,048 words laid out the same in both builds.
+
+================================= =====================================================
+Words                             Contents
+================================= =====================================================
+0                                 [31:0] ``SEAL_MAGIC`` 0x4C414553, [63:32] generation
+1                                 [31:0] N, [32] journal truncated, [33] repeat dump,
+                                  [34] some page not placed
+2                                 [31:0] journal bytes dumped, [63:32] bitmap bytes
+3                                 [31:0] ``ENTRIES``, [63:32] persisted count
+4                                 [31:0] skipped count, [63:32] poisoned count
+5                                 [31:0] journal pages, [63:32] bitmap pages
+6, 7                              zero
+8 to 1,159                        CRC of page i in bits [32(i%2)+31 : 32(i%2)] of
+                                  word 8 + i/2, zero for i >= N
+1,160 to 1,415                    2-bit status of entry e in bits [2(e%32)+1 : 2(e%32)]
+                                  of word 1,160 + e/32
+1,416 to 1,451                    bit i%64 of word 1,416 + i/64 is set when page i
+                                  was never placed
+1,452 to 2,047                    zero
+================================= =====================================================
+
+Entry status codes: 0 not acknowledged (not listed at the freeze), 1
+persisted, 2 skipped, 3 poisoned. A page that still fails after 3 retargets
+is *not placed*. Its data entries become skipped, a journal page not placed
+marks the journal truncated, and a bitmap page not placed is only recorded in
+the bitmap of word 1,416 onward.
+
+Every acknowledged entry listed at the freeze has exactly one status of 1, 2
+or 3, and every other entry has status 0.
+
+Space
+~~~~~
+
+The pool (``registers.rst``) lists, per die, the pre-erased blocks in the
+order they are used, plus up to four reserve blocks that only retargets and
+the seal use. A data page is issued only while the pool pages left, minus the
+pages already committed to queued jobs, exceed the journal pages, bitmap
+pages and the seal still to come. When that fails the remaining dump entries
+are skipped (pool-exhausted event), and the journal, bitmap and seal are still
+written.
+
+Placement
+~~~~~~~~~
+
+Pages go to dies round-robin, channel first (channel 0 die 0, channel 1 die
+0, ... channel 0 die 1, ...) over the enabled channels and the first
+``DIES`` dies, skipping a die that has a program in flight or no pool space.
+The exact die a page lands on therefore depends on timing, and tests must
+find pages by their headers. Within a die, pages fill the current pool block
+in page order and then move to the die's next pool block. On a failed program
+the block is abandoned, the die moves to its next block and the page is sent
+again from its source with the same sequence number. A die with no block left
+is retired and the page goes to another die. A page is retargeted at most 3
+times. The two lanes never stream to the same channel at the same time.
+
+Resume
+------
+
+Resume is specified with the resume engine. Until then RESUME returns to IDLE
+with status "no valid dump".
