@@ -459,5 +459,72 @@ times. The two lanes never stream to the same channel at the same time.
 Resume
 ------
 
-Resume is specified with the resume engine. Until then RESUME returns to IDLE
-with status "no valid dump".
+Firmware loads the scan list, ``PAGES_PER_BLOCK``, the accepted generation
+range and ``SCAN_COUNT``, and issues RESUME in IDLE. The scan reads flash
+through the flash queue and the decoders and ends in IDLE with the result in
+``RESUME_STATUS`` and the manifest readable through the scan window.
+
+Pass 1
+~~~~~~
+
+Pass 1 walks the scan list in order and, in each block, pages 0 upward,
+reading only the trailer codeword. A trailer is *erased* when the decoder
+fails and at most 16 of its 1,024 raw message bits are zero. The first erased
+page ends the block. A trailer is rejected and counted when it is
+uncorrectable, when its magic or header CRC is wrong, or when it is out of
+range (sequence number at or above ``MAX_PAGES``, unknown page type, or
+generation outside ``GEN_MIN`` to ``GEN_MAX``). Pass 1 keeps the newest
+accepted generation G and up to four seal-copy addresses, in scan order, for
+G and for G - 1. Accepted trailers of any other generation are counted as
+stale.
+
+Seal check and pass 2
+~~~~~~~~~~~~~~~~~~~~~
+
+The candidate is G first. Its seal copies are read in full, in scan order,
+until one passes: every codeword decodes, the header magic and CRC are good,
+the type is seal, the generation is the candidate's, the payload CRC after
+correction equals the header's, and the payload's seal magic, generation and
+N are good. A copy that fails is counted and the next one is tried. The
+passing copy's page CRC list and not-placed bits are loaded.
+
+Pass 2 clears the page table and walks the scan list again, reading trailers.
+For each accepted trailer of the candidate generation that is not a seal,
+with sequence number s below N, whose page is not found yet and not flagged
+not placed, the page is read in full. If every chunk decodes and the payload
+CRC after correction equals the seal's CRC for s, its address is recorded.
+Otherwise the copy is counted as a conflicting duplicate and never used.
+Later copies of a page already found are ignored. The candidate is good when
+every page below N is found or flagged not placed.
+
+If no seal copy passes, or a page is missing, resume falls back once to
+G - 1, when it has seal copies. If that fails too, the result is "no valid
+dump". Every loop is bounded by the scan list length, the pages per block, the
+four seal copies and the two candidates.
+
+A fault qualified during RESUME stops the scan. No further read is issued,
+data still returning from the channels and decoders is discarded until both
+are empty, and the mode then returns to IDLE with the result "stopped". A
+later RESUME starts from scratch.
+
+Results
+~~~~~~~
+
+=============== ============================================================
+Field           Meaning
+=============== ============================================================
+result          0 never run, 1 valid dump found, 2 no valid dump, 3 stopped
+fell back       the chosen generation is G - 1
+seal copies     seal copies read in full for the chosen generation
+generation      the chosen generation
+pages           N + 1 of the chosen generation, 0 when none
+=============== ============================================================
+
+Counters, 16 bits each, saturating, cleared when RESUME starts: erased
+pages, uncorrectable trailers, magic or header CRC failures, out-of-range
+headers, stale generations, conflicting duplicates, failed seal copies and
+uncorrectable chunks in pass 2.
+
+The manifest has N + 1 entries, one per sequence number, each with a valid
+bit, the page type and the flash address. Pages flagged not placed are not
+valid. Entry N is the seal copy used. The layout is in ``registers.rst``.

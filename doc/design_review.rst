@@ -1,0 +1,198 @@
+Design review
+=============
+
+The architecture plan was checked before any RTL was written by working
+concrete cases through it: operations meeting on the same state, full queues,
+errors and resets in mid-operation, and its budgets recomputed. A second pass
+over the plan added five more cases. Every case that held is listed below
+with its severity, the fix that the specification now carries and the test or
+run that covers it. The status column says whether the covering test exists
+and passes on main today (``pending`` means the test is not written yet,
+``open`` means the fault is not fixed yet and is listed in the README's known
+issues).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 1
+     - The energy budget reloaded at every class counts the in-flight pages
+       twice, so with aged capacitors the reserve is spent and the seal lost.
+     - high
+     - The budget is loaded once at DRAIN start and carried across classes.
+       The live check also subtracts the energy of dumped entries whose pages
+       have not completed.
+     - top ``energy`` (falling ramp, all classes)
+     - pending
+   * - 2
+     - A seal (or data page) whose program failed still decodes in pass 1.
+       Resume takes it, its full read fails and the whole generation is lost.
+     - high
+     - Up to four seal copies are tried in scan order, a page is retargeted
+       at most 3 times, and a data copy counts only when its CRC matches the
+       seal's list.
+     - top resume tests with a failed-program leftover copy
+     - pending
+   * - 3
+     - A program failure near the pool limit leaves no place for the seal and
+       SEAL waits forever.
+     - high
+     - A reserve of two blocks on different dies, checked at ARM, is kept for
+       retargets and the seal. Abandoned pages leave the free count at once.
+       A page that cannot be placed skips its entries, truncates the journal
+       or ends the dump with seal-failed status.
+     - top minimal-pool runs with failures in JOURNAL and on the seal
+     - pending
+   * - 4
+     - Entry status and the resume page table survive from one dump or
+       candidate to the next, so a second seal invents persisted entries.
+     - high
+     - ckpt clears its entry status at every dump start, resume clears its
+       page table before each candidate, and the internal status has a
+       separate pending code.
+     - top ``two_dumps``, resume fallback test
+     - pending
+   * - 5
+     - A flush that finishes between the fault and the freeze removes an
+       entry that the dumped journal does not map, so it is lost.
+     - high
+     - Flush events are held with ready low from the fault until the block is
+       armed or idle again, so every entry listed at the fault is dumped.
+     - top flush-at-fence test in FENCE, SHED and QUIESCE
+     - pending
+   * - 6
+     - Two copies of one host address in different classes replay in the
+       wrong order because class 0 drains first.
+     - medium
+     - Every insert is stamped with a 32-bit acknowledgment number carried in
+       the page header.
+     - top same-host-tag test
+     - pending
+   * - 7
+     - A second fault after a seal with skipped entries is ignored and the
+       skipped entries are lost.
+     - medium
+     - A fault in SEALED or IDLE after an incomplete dump starts a repeat dump
+       with the next generation in the space left.
+     - top bounce-then-second-fault test
+     - pending
+   * - 8
+     - A fault during RESUME leaves reads in flight, so a later RESUME takes
+       a stale page.
+     - medium
+     - Resume discards returning data until the flash queue and decoders are
+       empty before it enters IDLE.
+     - top fault during pass 1 and pass 2, then a second RESUME
+     - pending
+   * - 9
+     - A glitch just shorter than the window is sampled low W times and
+       qualifies.
+     - medium
+     - Qualification needs W + 1 low samples, compares the counter's next
+       value and registers the result.
+     - top ``glitch`` and ``fence_latency``
+     - pending
+   * - 10
+     - Two chunk buffers cannot hold one chunk per 264 cycles, and a
+       one-cycle Berlekamp-Massey iteration misses 320 MHz.
+     - medium
+     - Three chunk buffers, Berlekamp-Massey at up to two cycles an
+       iteration, correction applied on readout.
+     - decoder unit test throughput, synthesis timing
+     - pending
+   * - 11
+     - 2,000 full-size power-cut trials take hours.
+     - high
+     - The trials run on dumps of a few pages with a short program time and
+       a preloaded previous generation, across the cores. The full-size dump
+       runs once at the target settings.
+     - power-cut target in ``make test``
+     - pending
+   * - 12
+     - A 2-bit-wide status RAM stretches the seal transfer to about 11,000
+       cycles.
+     - low
+     - ckpt's status and CRC memories are read 64 bits wide.
+     - full-size dump measurement
+     - pending
+   * - 13
+     - A 4 KiB read buffer per lane allows only four bursts in flight.
+     - low
+     - 8 KiB per lane, enough for a DRAM latency of about 900 cycles.
+     - full-size dump at 600-cycle DRAM latency
+     - pending
+   * - 14
+     - Write tags refused during an aborted sequence are never freed and
+       admission stalls.
+     - low
+     - Every completion, granted or refused, and every abandon frees its tag.
+     - top repeated fault-and-return with writes in flight
+     - pending
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 15
+     - A flush done accepted after the fence lets the front end reuse a
+       still-listed entry for an unacknowledged write, which is then dumped
+       under the old host tag.
+     - high
+     - Flush events wait with ready low from the fault on, and an entry may be
+       reused only after its flush done was accepted. Quiesce does not wait
+       for them.
+     - top flush-at-fence test
+     - pending
+   * - 16
+     - A repeat dump with little space or energy left is selected over the
+       earlier, much more complete generation.
+     - high
+     - Not fixed yet. The rule to build: a repeat dump's seal states whether
+       it persisted every entry that the previous generation persisted and
+       that is still listed, and resume keeps the earlier generation when it
+       does not.
+     - pending
+     - open
+   * - 17
+     - One page that cannot be placed makes resume reject the whole dump.
+     - high
+     - The seal carries one bit per page number for pages never placed, and
+       resume accepts their absence.
+     - top page-unplaced run with resume
+     - pending
+   * - 18
+     - ARM is accepted while a fault qualified in IDLE is still present, and
+       no dump follows.
+     - high
+     - ARM is refused unless power is qualified good, and a fault is only
+       qualified from good, so a repeat dump needs a new qualification after
+       a return.
+     - top ARM-refusal test
+     - pending
+   * - 19
+     - After power-up nothing tells which host addresses were skipped,
+       because host tags exist only in data page headers.
+     - medium
+     - Not fixed yet. The rule to build: the host tags of skipped entries are
+       written to extra pages before the seal, inside the energy and space
+       reserves.
+     - pending
+     - open
