@@ -1,0 +1,401 @@
+Pasubio-PLP registers
+=====================
+
+Firmware reaches the block through an APB4 slave with a 16-bit byte address
+and 32-bit data. Every register is 32 bits wide and word aligned. The address
+space has three regions: the control and status registers, a window onto the
+block pool held by the flash queue, and a window onto the scan list and
+manifest held by the resume engine. Window accesses are forwarded to the
+unit that owns the memory, and the APB access waits until that unit answers.
+
+=================== ================================ ==========================
+Byte address        Region                           Word address in the unit
+=================== ================================ ==========================
+0x0000 to 0x0FFF    control and status registers     none
+0x1000 to 0x3FFF    unmapped                         none
+0x4000 to 0x7FFF    pool window (flash queue)        (PADDR - 0x4000) >> 2
+0x8000 to 0xFFFF    scan window (resume engine)      (PADDR - 0x8000) >> 2
+=================== ================================ ==========================
+
+The C header ``sw/psb_regs.h`` carries the offsets, fields, codes and window
+layouts of this document. Offsets are named ``PSB_REG_`` and the register name
+(``PSB_REG_CMD_STATUS``), and fields ``PSB_`` with the register and field
+names (``PSB_STATUS_CFG_OK``).
+
+Access timing
+-------------
+
+We register the APB outputs. A control register access is decoded in its
+setup cycle (PSEL high, PENABLE low), and PREADY is high in the first access
+cycle, so the transfer has no wait state. The register update of a write
+happens at the clock edge that ends the setup cycle, and a read returns the
+value the register or status input held in the setup cycle. For example, a
+write to ``FAULT_WINDOW`` followed at once by a read of it returns the new
+value, and ``o_cfg`` carries the new value from the first access cycle on.
+
+A window access sends its request to the unit in the first access cycle and
+holds PREADY low until the unit answers. PREADY rises in the cycle after the
+unit's answer, so a window access takes at least two wait states, and more
+while the unit is busy. There is no time-out.
+
+PREADY, PSLVERR and PRDATA are low outside the cycle that completes a
+transfer, and PREADY is low during reset. Accesses are served from the first
+cycle after reset. If the setup cycle of a transfer fell inside reset, the
+access phase gets one wait state and then completes normally. PPROT is
+ignored.
+
+Errors
+~~~~~~
+
+A refused access completes with PSLVERR high and changes nothing. A refused
+read returns zero, and PRDATA is zero on writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Access
+     - Result
+   * - any access with PADDR[1:0] not zero
+     - PSLVERR
+   * - write with PSTRB other than 4'hF
+     - PSLVERR, nothing written
+   * - read or write of an unmapped or reserved address (0x1000 to 0x3FFF
+       and the holes of the register map below)
+     - PSLVERR, read data zero
+   * - write to a read-only register
+     - PSLVERR
+   * - write to a configuration register with a bit set above its field, or
+       a value its check below refuses
+     - PSLVERR, value kept
+   * - write to a configuration register (other than ``JOURNAL_START``,
+       ``JOURNAL_END`` and ``JOURNAL_FULL``) while the mode is not IDLE or a
+       command is busy
+     - PSLVERR, value kept
+   * - write to ``CMD`` with a value above 2, or while ``CMD_STATUS.BUSY``
+       is set
+     - PSLVERR, no command sent
+   * - pool window access to a word the layout does not define
+     - PSLVERR, not forwarded
+   * - write to either window while the mode is not IDLE or a command is
+       busy
+     - PSLVERR, not forwarded
+
+Register map
+------------
+
+Access codes: RO read-only, RW read and write, W1C write one to clear, WC any
+write clears. Reset values marked with a build parameter follow the build
+(the small build has 8 channels and the large build 16). Every address in
+0x0000 to 0x0FFF that is not listed here is reserved and refused.
+
+Identification and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======== ==================== ====== ============== ===================================
+Offset   Name                 Access Reset          Contents
+======== ==================== ====== ============== ===================================
+0x000    ``ID``               RO     0x50534C01     [31:8] "PSL" in ASCII, [7:0] version 1
+0x004    ``BUILD``            RO     see below      build parameters
+0x010    ``CMD``              RW     0x00000000     [1:0] command, reads back the last
+                                                    command written
+0x014    ``CMD_STATUS``       RO     0x00000000     [2:0] status, [5:4] command,
+                                                    [31] busy
+======== ==================== ====== ============== ===================================
+
+``BUILD`` holds [7:0] ``CHANNELS``, [11:8] ``DIES``, [13:12] ``LANES``,
+[15:14] ``DECODERS`` and [31:16] ``ENTRIES``. It reads 0x08005408 in the
+small build and 0x2000A410 in the large build.
+
+Status
+~~~~~~
+
+======== ========================= ====== ========== ======================================
+Offset   Name                      Access Reset      Contents
+======== ========================= ====== ========== ======================================
+0x020    ``STATUS``                RO     0x00000080 fields below
+0x024    ``VFILT``                 RO     0x00000000 [11:0] filtered hold-up voltage code
+0x028    ``ENERGY``                RO     0x00000000 [31:0] energy estimate
+0x02C    ``TAGS_IN_FLIGHT``        RO     0x00000000 [10:0] write tags in flight, 0 to 1,024
+0x030    ``HEALTH_CAP``            RO     0x00000000 [15:0] capacitance of the last health
+                                                     test, [31] valid
+0x040    ``CLASS_COUNT0``          RO     0x00000000 [13:0] listed entries of class 0
+0x044    ``CLASS_COUNT1``          RO     0x00000000 [13:0] class 1
+0x048    ``CLASS_COUNT2``          RO     0x00000000 [13:0] class 2
+0x04C    ``CLASS_COUNT3``          RO     0x00000000 [13:0] class 3
+0x050    ``DUMP_PERSISTED``        RO     0x00000000 [13:0] entries persisted by the last dump
+0x054    ``DUMP_SKIPPED``          RO     0x00000000 [13:0] entries skipped
+0x058    ``DUMP_POISONED``         RO     0x00000000 [13:0] entries poisoned
+0x05C    ``DUMP_PAGES``            RO     0x00000000 [12:0] pages issued before the seal (N)
+0x060    ``RESUME_STATUS``         RO     0x00000000 resume engine status word, fields in
+                                                     the resume section
+0x064    ``RESUME_GENERATION``     RO     0x00000000 [31:0] chosen generation
+0x068    ``RESUME_PAGES``          RO     0x00000000 [12:0] N + 1 of the chosen generation
+0x080    ``RESUME_COUNTER0``       RO     0x00000000 [15:0] erased pages
+0x084    ``RESUME_COUNTER1``       RO     0x00000000 [15:0] uncorrectable trailers
+0x088    ``RESUME_COUNTER2``       RO     0x00000000 [15:0] magic or header CRC failures
+0x08C    ``RESUME_COUNTER3``       RO     0x00000000 [15:0] out-of-range headers
+0x090    ``RESUME_COUNTER4``       RO     0x00000000 [15:0] stale generations
+0x094    ``RESUME_COUNTER5``       RO     0x00000000 [15:0] conflicting duplicates
+0x098    ``RESUME_COUNTER6``       RO     0x00000000 [15:0] failed seal copies
+0x09C    ``RESUME_COUNTER7``       RO     0x00000000 [15:0] uncorrectable chunks in pass 2
+======== ========================= ====== ========== ======================================
+
+Apart from ``HEALTH_CAP``, these registers show the live value from the unit
+that drives them, as sampled in the setup cycle. ``HEALTH_CAP`` is captured when a
+health test ends and keeps its value until the next one ends.
+
+===== ================ ==================================================================
+Bits  Field            ``STATUS`` contents
+===== ================ ==================================================================
+3:0   ``MODE``         sequencer mode, codes below
+4     ``PWR_OK``       power qualified good
+5     ``ENERGY_VALID`` energy estimate valid
+6     ``STALE``        no voltage sample for ``STALE_TIMEOUT`` cycles, estimate held
+7     ``CFG_OK``       configuration passes the ARM checks
+8     ``HEALTH_BUSY``  capacitor health test running
+9     ``SEAL_FAILED``  the seal of the last dump could not be placed
+10    ``INCOMPLETE``   the last dump is incomplete (valid once it is sealed)
+11    ``RESUME_BUSY``  resume scan running
+===== ================ ==================================================================
+
+``SEAL_FAILED`` is set by the seal-failed pulse of the checkpoint unit and
+cleared when the next dump reaches DRAIN. After reset ``STATUS`` reads
+0x00000080, because the reset configuration passes the ARM checks and power
+is not yet qualified. Mode codes: 0 IDLE, 1 RESUME,
+2 ARMED, 3 FENCE, 4 SHED, 5 QUIESCE, 6 DRAIN, 7 JOURNAL, 8 SEAL, 9 SEALED.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+============== ========================= ====== ========== ==================================
+Offset         Name                      Access Reset      Contents
+============== ========================= ====== ========== ==================================
+0x0A0          ``EVENT_STATUS``          W1C    0x00000000 bit e set by event e
+0x0A4          ``IRQ_ENABLE``            RW     0x00000000 bit e enables interrupt source e
+0x0A8          ``IRQ_STATUS``            W1C    0x00000000 bit e set by event e, sources
+                                                           only
+0x0C0 to 0x0FC reserved                  none   none       event log, refused today
+0x100 + 4e     ``EVENT_COUNTe``          WC     0x00000000 [15:0] pulses of event e, e from
+                                                           0 to 31, saturating at 0xFFFF
+============== ========================= ====== ========== ==================================
+
+Every unit reports events as one-cycle pulses, one bit per event. A pulse on
+event e sets bit e of ``EVENT_STATUS`` and adds one to ``EVENT_COUNTe``.
+Writing a one to a bit of ``EVENT_STATUS`` clears it, and any write to
+``EVENT_COUNTe`` sets it to zero.
+
+== ======================== == ========================
+e  Event                    e  Event
+== ======================== == ========================
+0  ``FAULT``                14 ``DIE_RETIRED``
+1  ``RETURN``               15 ``POOL_EXHAUSTED``
+2  ``BOUNCE``               16 ``HOST_PROTOCOL``
+3  ``STALE``                17 ``FLUSH_PROTOCOL``
+4  ``SHED_TIMEOUT``         18 ``CMD_REFUSED``
+5  ``QUIESCE_TIMEOUT``      19 ``RESUME_DONE``
+6  ``CLASS_CUT``            20 ``RESUME_STOPPED``
+7  ``DRAIN_TIMEOUT``        21 ``HEALTH_DONE``
+8  ``JOURNAL_TIMEOUT``      22 ``HEALTH_DISCARD``
+9  ``SEAL_TIMEOUT``         23 ``HEALTH_ALARM``
+10 ``SEALED``               24 ``REPEAT_DUMP``
+11 ``SEAL_FAIL``            25 ``JOURNAL_TRUNC``
+12 ``DRAM_ERROR``           26 ``PAGE_UNPLACED``
+13 ``PROG_FAIL``            27 to 31 unused, read zero
+== ======================== == ========================
+
+The interrupt sources are a subset of the events and keep the event's bit
+number: ``SEALED`` (10), ``SEAL_FAIL`` (11), ``CMD_REFUSED`` (18),
+``RESUME_DONE`` (19) and ``HEALTH_ALARM`` (23), mask 0x008C0C00. The other
+bits of ``IRQ_ENABLE`` and ``IRQ_STATUS`` read zero and ignore writes. A
+source pulse sets its ``IRQ_STATUS`` bit whether it is enabled or not, and
+the bit stays set until firmware writes a one to it. The interrupt is a
+level,
+
+   ``o_irq = |(IRQ_STATUS & IRQ_ENABLE)``
+
+registered, so ``o_irq`` follows the two registers one cycle later. An event
+pulse in cycle t sets ``IRQ_STATUS`` from cycle t + 1 and raises ``o_irq``
+in cycle t + 2 when the source is enabled.
+
+Configuration
+~~~~~~~~~~~~~
+
+Every configuration register holds one field starting at bit 0, and the
+bits above it read zero. A write with any bit set above the field is
+refused, and so is a value that fails the register's own check. A refused
+write keeps the old value.
+
+Units sample the configuration during a dump and during the resume scan,
+so configuration writes are refused unless the mode is IDLE and no command
+is busy. ``JOURNAL_START``, ``JOURNAL_END`` and ``JOURNAL_FULL`` are the
+exception: firmware moves the journal ring pointers during normal operation,
+and the dump snapshots them at the freeze, so they can be written in any
+mode.
+
+======== ======================= ===== ===================== ============================
+Offset   Name                    Bits  Reset                 Write refused when
+======== ======================= ===== ===================== ============================
+0x200    ``PG_ENABLE``           1:0   0x3
+0x204    ``FAULT_WINDOW``        15:0  32                    zero
+0x208    ``DEBOUNCE_WINDOW``     15:0  32                    zero
+0x20C    ``IIR_SHIFT``           3:0   2
+0x210    ``V_DROPOUT``           11:0  1,024
+0x214    ``CAP_COEFF``           15:0  256
+0x218    ``STALE_TIMEOUT``       15:0  4,096
+0x21C    ``HEALTH_INTERVAL``     31:0  0
+0x220    ``HEALTH_PULSE``        15:0  256
+0x224    ``HEALTH_SETTLE``       15:0  64
+0x228    ``HEALTH_CURRENT``      15:0  256
+0x22C    ``CAP_MIN``             15:0  0
+0x230    ``CAP_MAX``             15:0  0xFFFF
+0x234    ``CAP_ALARM``           15:0  0
+0x280    ``SHED_BUDGET``         31:0  65,536
+0x284    ``QUIESCE_BUDGET``      31:0  65,536
+0x288    ``DRAIN_BUDGET``        31:0  4,194,304
+0x28C    ``JOURNAL_BUDGET``      31:0  1,048,576
+0x290    ``SEAL_BUDGET``         31:0  1,048,576
+0x294    ``SHED_MASK``           7:0   0xFF
+0x298    ``ENERGY_PER_ENTRY``    31:0  0
+0x29C    ``ENERGY_RESERVE``      31:0  0
+0x2A0    ``GENERATION``          31:0  1
+0x300    ``CHAN_ENABLE``         15:0  all channels of the   a bit at or above
+                                       build                 ``CHANNELS`` is set
+0x304    ``DIES``                2:0   ``DIES`` (4)          zero or above ``DIES``
+0x308    ``PAGES_PER_BLOCK``     9:0   64                    zero or above 512
+0x380    ``CACHE_BASE_LO``       31:0  0
+0x384    ``CACHE_BASE_HI``       7:0   0
+0x388    ``JOURNAL_BASE_LO``     31:0  0
+0x38C    ``JOURNAL_BASE_HI``     7:0   0x01
+0x390    ``JOURNAL_SIZE``        31:0  0x00100000 (1 MiB)    not a multiple of 1,024
+0x394    ``JOURNAL_START``       31:0  0
+0x398    ``JOURNAL_END``         31:0  0
+0x39C    ``JOURNAL_FULL``        0     0
+0x3A0    ``BITMAP_BASE_LO``      31:0  0x00100000
+0x3A4    ``BITMAP_BASE_HI``      7:0   0x01
+0x3A8    ``BITMAP_LEN``          31:0  0                     above 65,536 or not a
+                                                             multiple of 1,024
+0x400    ``GEN_MIN``             31:0  0
+0x404    ``GEN_MAX``             31:0  0xFFFFFFFF
+0x408    ``SCAN_COUNT``          8:0   0
+======== ======================= ===== ===================== ============================
+
+The 40-bit DRAM addresses are split into a low word and an 8-bit high word,
+so the journal ring starts at 0x1_0000_0000 and the bitmap at 0x1_0010_0000
+after reset. Each half is written on its own. A ``HEALTH_INTERVAL`` of zero
+turns the periodic health test off. The other fields are described in
+the interface specification.
+
+Note that ``JOURNAL_START == JOURNAL_END`` means an empty ring unless
+``JOURNAL_FULL`` is set, and a dump can freeze between any two APB writes.
+When the end catches up with the start, firmware should write
+``JOURNAL_FULL = 1`` before it writes ``JOURNAL_END``, and when the start
+moves on it should write ``JOURNAL_START`` before it clears
+``JOURNAL_FULL``. The flag is ignored while the pointers differ, so this
+order keeps the snapshot correct.
+
+Configuration check
+~~~~~~~~~~~~~~~~~~~
+
+``STATUS.CFG_OK`` is high when every one of these holds, and the sequencer
+refuses ARM with ``BAD_CONFIG`` when it is low:
+
+* ``CHAN_ENABLE`` is not zero and has no bit at or above ``CHANNELS``,
+* ``DIES`` is 1 to ``DIES`` of the build,
+* ``PAGES_PER_BLOCK`` is 1 to 512,
+* ``PG_ENABLE`` is not zero,
+* ``JOURNAL_SIZE`` is a nonzero multiple of 1,024,
+* ``BITMAP_LEN`` is a multiple of 1,024 and at most 65,536,
+* the five phase budgets are not zero.
+
+The reset values pass these checks. ``CFG_OK`` follows a configuration write
+one cycle later, which is always before the next APB transfer can start.
+
+Commands
+--------
+
+A write of ARM (0), RELEASE (1) or RESUME (2) to ``CMD`` sends the command
+to the sequencer and sets ``CMD_STATUS.BUSY``. The sequencer answers each
+command with a status, which is stored in ``CMD_STATUS.STATUS`` and clears
+``BUSY``. ``CMD_STATUS.CMD`` holds the command written last, and the status
+field keeps the previous answer until the new one arrives. A refused command
+is answered with its status and also logs ``CMD_REFUSED``.
+
+==== ================ ====================================================
+Code Status           Meaning
+==== ================ ====================================================
+0    ``OK``           command accepted
+1    ``BAD_MODE``     the mode does not allow the command
+2    ``BAD_CONFIG``   ``CFG_OK`` low at ARM
+3    ``EMPTY_POOL``   the block pool is not valid at ARM
+4    ``POWER_NOT_OK`` power not qualified good at ARM
+5    ``NOT_READY``    the entry table sweep after reset has not finished
+==== ================ ====================================================
+
+A typical ARM after reset loads the pool through the pool window, sets
+``GENERATION``, writes 0 to ``CMD`` and polls ``CMD_STATUS`` until bit 31
+is clear. A read of 0x00000000 then means the block is armed.
+
+Pool window
+-----------
+
+The pool window holds the pre-erased blocks that a dump may use, per die, in
+the order they are used, and up to four reserve blocks for retargets and
+the seal. Words are at byte address 0x4000 + 4w. Channel c and die d are
+numbered as on the flash ports, with d from 0 to 3 in both builds.
+
+=============== ============================ ================================================
+Word w          Name                         Contents
+=============== ============================ ================================================
+(4c + d)16 + k  ``POOL_BLOCK``               [11:0] k-th block of the pool of channel c,
+                                             die d, k from 0 to 15
+1,024 + 4c + d  ``POOL_COUNT``               [4:0] number of blocks in that pool, 0 to 16
+1,088 + r       ``POOL_RESERVE``             reserve block r, r from 0 to 3: [31] valid,
+                                             [19:16] channel, [13:12] die, [11:0] block
+=============== ============================ ================================================
+
+Words of channels at or above ``CHANNELS`` and words from 1,092 onward are
+refused. For example, the third block of channel 2, die 1 is word
+(4 x 2 + 1) x 16 + 2 = 146 at byte address 0x4248, and that pool's count is
+word 1,033 at 0x5024. The flash queue checks the pool contents at ARM
+(``EMPTY_POOL``), not at the write.
+
+Scan window
+-----------
+
+Scan list and manifest window, see the resume section. Every word of
+0x8000 to 0xFFFF is forwarded to the resume engine, which defines the
+words in use.
+
+Requests that meet
+------------------
+
+APB transfers are served one at a time, so the cases below are between a
+transfer and the rest of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - configuration write while a command is busy
+     - refused with PSLVERR and the value kept, so a command always sees the
+       configuration as it stood when ``CMD`` was written
+   * - configuration write in the cycle the mode leaves IDLE
+     - the mode of the setup cycle decides, and a write accepted in that
+       cycle takes effect
+   * - ``CMD`` write while the previous command is busy
+     - refused with PSLVERR, and the pending command is not affected
+   * - ``CMD`` write whose setup cycle meets the sequencer's answer
+     - refused, because ``BUSY`` clears one cycle after the answer
+   * - W1C write to ``EVENT_STATUS`` or ``IRQ_STATUS`` in the cycle a new
+       event sets the same bit
+     - the new event wins and the bit stays set
+   * - write to ``EVENT_COUNTe`` in the cycle event e pulses
+     - the count becomes 1
+   * - window access while the unit is busy
+     - PREADY stays low until the unit accepts the request and answers it
+   * - journal pointer write in the cycle of the freeze
+     - the pointer changes at the end of the setup cycle, and the snapshot
+       takes whatever the register holds in the freeze cycle
