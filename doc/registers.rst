@@ -363,9 +363,23 @@ word 1,033 at 0x5024. The flash queue checks the pool contents at ARM
 Scan window
 -----------
 
-Scan list and manifest window, see the resume section. Every word of
-0x8000 to 0xFFFF is forwarded to the resume engine, which defines the
-words in use.
+Every word of 0x8000 to 0xFFFF is forwarded to the resume engine. Words not
+listed below read as zero and ignore writes.
+
+============================ ======================================================
+Window word                  Contents
+============================ ======================================================
+0 to 255                     scan list entry k: [19:16] channel, [13:12] die,
+                             [11:0] block. ``SCAN_COUNT`` entries are used, in
+                             order. Writes while resume is busy are ignored.
+4096 + i, i < ``MAX_PAGES``  manifest entry for sequence number i of the chosen
+                             generation: [31] valid, [30:28] page type, [26:0]
+                             flash address (``flash_addr_t``: [26:23] channel,
+                             [22:21] die, [20:9] block, [8:0] page). Entries above
+                             N and pages flagged not placed read as zero. Entry N
+                             is the seal copy used. The manifest reads as zero
+                             while resume is busy.
+============================ ======================================================
 
 Requests that meet
 ------------------

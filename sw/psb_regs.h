@@ -288,5 +288,17 @@
 #define PSB_SCAN_WIN_BASE  0x8000u
 #define PSB_SCAN_WIN_WORDS 8192u
 #define PSB_SCAN_ADDR(word) (PSB_SCAN_WIN_BASE + 4u * (word))
+#define PSB_SCAN_LIST_WORD(k)      (k)
+#define PSB_SCAN_LIST_ENTRIES      256u
+#define PSB_SCAN_CHAN_SHIFT        16u
+#define PSB_SCAN_CHAN_MASK         0x000F0000u
+#define PSB_SCAN_DIE_SHIFT         12u
+#define PSB_SCAN_DIE_MASK          0x00003000u
+#define PSB_SCAN_BLOCK_MASK        0x00000FFFu
+#define PSB_MANIFEST_WORD(i)       (4096u + (i))
+#define PSB_MANIFEST_VALID         0x80000000u
+#define PSB_MANIFEST_TYPE_SHIFT    28u
+#define PSB_MANIFEST_TYPE_MASK     0x70000000u
+#define PSB_MANIFEST_ADDR_MASK     0x07FFFFFFu
 
 #endif /* PSB_REGS_H */
