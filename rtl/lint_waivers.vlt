@@ -3,3 +3,7 @@
 // build that leaves some of them unused is expected.
 lint_off -rule UNUSEDPARAM -file "*/psb_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/psb_gf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/psb_crc_pkg.sv"
+// The field functions take the field size and polynomial as ints so one
+// function serves GF(2^6) and GF(2^14); only their low bits are used.
+lint_off -rule UNUSEDSIGNAL -file "*/psb_gf_pkg.sv"
