@@ -1,0 +1,423 @@
+// DRAM read engine. Each lane turns its read jobs into 1 KiB bursts and a
+// 64-bit payload stream (psb_rdma_lane), and here we share the AR channel
+// between the lanes, keep the count of reads outstanding, steer R beats to
+// their lane by ID and hand the seal stream from ckpt to whichever lane is
+// carrying the seal page.
+module psb_rdma
+  import psb_pkg::*;
+#(
+    parameter int LANES      = 1,
+    parameter int AXI_DATA_W = 128
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // read jobs from fq
+    input  logic      [LANES-1:0] i_job_valid,
+    output logic      [LANES-1:0] o_job_ready,
+    input  read_job_t [LANES-1:0] i_job,
+
+    // DRAM, AXI4 read
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+
+    // payload to the lanes
+    output logic [LANES-1:0]             o_pl_valid,
+    input  logic [LANES-1:0]             i_pl_ready,
+    output logic [LANES-1:0][BEAT_W-1:0] o_pl_data,
+    output logic [LANES-1:0]             o_pl_poison,
+
+    // seal payload from ckpt
+    output logic              o_seal_start_valid,
+    input  logic              i_seal_start_ready,
+    input  logic              i_seal_valid,
+    output logic              o_seal_ready,
+    input  logic [BEAT_W-1:0] i_seal_data,
+    input  logic              i_seal_last,
+
+    output logic [EVENTS-1:0] o_events
+);
+
+  localparam int WORD_BYTES = AXI_DATA_W / 8;
+  localparam int UNIT_WORDS = BURST_BYTES / WORD_BYTES;
+  localparam int READS_W = $clog2(MAX_READS + 1);
+  localparam int LANE_IDX_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int SEAL_COUNT_W = $clog2(PAYLOAD_BEATS + 1);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef enum logic [1:0] {
+    SEAL_IDLE,
+    SEAL_START,
+    SEAL_STREAM
+  } seal_state_e;
+
+  // AR stage
+  logic [LANES-1:0] lane_ar_valid;
+  logic [LANES-1:0][AXI_ADDR_W-1:0] lane_ar_addr;
+  logic [LANES-1:0] lane_ar_take;
+  logic ar_valid_r;
+  logic [LANE_IDX_W-1:0] ar_lane_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  logic ar_load;
+  logic [LANE_IDX_W-1:0] ar_pick;
+  logic ar_found;
+  logic [LANE_IDX_W-1:0] turn_r;
+  logic [READS_W-1:0] reads_r;
+  logic [READS_W-1:0] reads_nxt;
+  logic [LANES-1:0][READS_W-1:0] lane_reads_r;
+
+  // R intake
+  logic [LANES-1:0] r_hit;
+  logic r_take;
+  logic r_poison;
+  logic r_valid_r;
+  logic [LANES-1:0] r_lane_r;
+  logic [AXI_DATA_W-1:0] r_data_r;
+  logic r_poison_r;
+  logic [LANES-1:0] burst_error_r;
+  logic error_event_r;
+  logic error_event_nxt;
+
+  // lanes
+  logic [LANES-1:0] lane_pl_valid;
+  logic [LANES-1:0] lane_pl_ready;
+  logic [LANES-1:0][BEAT_W-1:0] lane_pl_data;
+  logic [LANES-1:0] lane_pl_poison;
+  logic [LANES-1:0] lane_seal_wait;
+  logic [LANES-1:0] lane_seal_done;
+
+  // seal hand-off
+  seal_state_e seal_state_r;
+  seal_state_e seal_state_nxt;
+  logic [LANE_IDX_W-1:0] seal_lane_r;
+  logic [LANE_IDX_W-1:0] seal_lane_nxt;
+  logic seal_found;
+  logic [LANE_IDX_W-1:0] seal_pick;
+  logic [SEAL_COUNT_W-1:0] seal_in_r;
+  logic [SEAL_COUNT_W-1:0] seal_out_r;
+  logic seal_fifo_ready;
+  logic seal_fifo_valid;
+  logic [BEAT_W-1:0] seal_fifo_out;
+  logic seal_push;
+  logic seal_pop;
+  logic seal_pop_ready;
+
+  // R is never stalled, because every burst has its ring space reserved
+  // before its request goes out. Tying it to the reset keeps it high from
+  // the first cycle after reset.
+  assign o_axi_rready = i_rst_n;
+
+  // AR channel
+  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arid = AXI_ID_W'(ar_lane_r);
+  assign o_axi_araddr = ar_addr_r;
+  assign o_axi_arlen = AXI_LEN_W'(UNIT_WORDS - 1);
+  assign o_axi_arsize = 3'($clog2(WORD_BYTES));
+  assign o_axi_arburst = BURST_INCR;
+
+  // round-robin pick, starting at the lane after the last winner
+  always_comb begin
+    ar_found = 1'b0;
+    ar_pick  = '0;
+    for (int step = LANES - 1; step >= 0; step--) begin
+      int lane;
+      lane = 32'(turn_r) + step;
+      if (lane >= LANES) lane = lane - LANES;
+      if (lane_ar_valid[lane]) begin
+        ar_found = 1'b1;
+        ar_pick  = LANE_IDX_W'(lane);
+      end
+    end
+  end
+
+  assign ar_load = ar_found && (!ar_valid_r || i_axi_arready) && (reads_r != READS_W'(MAX_READS));
+
+  always_comb begin
+    lane_ar_take = '0;
+    lane_ar_take[ar_pick] = ar_load;
+  end
+
+  // R beats go to their lane by ID. A beat for a lane with nothing
+  // outstanding is dropped, which can only happen right after a reset.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      r_hit[lane] = (i_axi_rid == AXI_ID_W'(lane)) && (lane_reads_r[lane] != '0);
+    end
+  end
+
+  assign r_take   = i_axi_rvalid && o_axi_rready && (r_hit != '0);
+  assign r_poison = (i_axi_rresp != RESP_OKAY);
+
+  always_comb begin
+    reads_nxt = reads_r + READS_W'(ar_load) - READS_W'(r_take && i_axi_rlast);
+    error_event_nxt = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (r_take && i_axi_rlast && r_hit[lane]) begin
+        error_event_nxt = error_event_nxt || burst_error_r[lane] || r_poison;
+      end
+    end
+  end
+
+  // lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    psb_rdma_lane #(
+        .AXI_DATA_W(AXI_DATA_W)
+    ) u_lane (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_cfg      (i_cfg),
+        .i_job_valid(i_job_valid[lane]),
+        .o_job_ready(o_job_ready[lane]),
+        .i_job      (i_job[lane]),
+        .o_ar_valid (lane_ar_valid[lane]),
+        .i_ar_take  (lane_ar_take[lane]),
+        .o_ar_addr  (lane_ar_addr[lane]),
+        .i_r_valid  (r_valid_r && r_lane_r[lane]),
+        .i_r_data   (r_data_r),
+        .i_r_poison (r_poison_r),
+        .o_pl_valid (lane_pl_valid[lane]),
+        .i_pl_ready (lane_pl_ready[lane]),
+        .o_pl_data  (lane_pl_data[lane]),
+        .o_pl_poison(lane_pl_poison[lane]),
+        .o_seal_wait(lane_seal_wait[lane]),
+        .i_seal_done(lane_seal_done[lane])
+    );
+  end
+
+  // seal hand-off: one start handshake, then 2,048 beats to the waiting lane
+  always_comb begin
+    seal_found = 1'b0;
+    seal_pick  = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lane_seal_wait[lane]) begin
+        seal_found = 1'b1;
+        seal_pick  = LANE_IDX_W'(lane);
+      end
+    end
+  end
+
+  assign o_seal_start_valid = (seal_state_r == SEAL_START);
+  assign o_seal_ready = (seal_state_r == SEAL_STREAM) && seal_fifo_ready &&
+      (seal_in_r != SEAL_COUNT_W'(PAYLOAD_BEATS));
+  assign seal_push = i_seal_valid && o_seal_ready;
+  assign seal_pop_ready = (seal_state_r == SEAL_STREAM) && i_pl_ready[seal_lane_r];
+  assign seal_pop = seal_fifo_valid && seal_pop_ready;
+
+  psb_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_seal_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(seal_push),
+      .o_push_ready(seal_fifo_ready),
+      .i_push_data (i_seal_data),
+      .o_pop_valid (seal_fifo_valid),
+      .i_pop_ready (seal_pop_ready),
+      .o_pop_data  (seal_fifo_out),
+      // only the ready is needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    seal_state_nxt = seal_state_r;
+    seal_lane_nxt  = seal_lane_r;
+    lane_seal_done = '0;
+    case (seal_state_r)
+      SEAL_IDLE: begin
+        if (seal_found) begin
+          seal_state_nxt = SEAL_START;
+          seal_lane_nxt  = seal_pick;
+        end
+      end
+      SEAL_START: begin
+        if (i_seal_start_ready) seal_state_nxt = SEAL_STREAM;
+      end
+      default: begin
+        if (seal_pop && seal_out_r == SEAL_COUNT_W'(PAYLOAD_BEATS - 1)) begin
+          seal_state_nxt = SEAL_IDLE;
+          lane_seal_done[seal_lane_r] = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  // payload mux
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (seal_state_r == SEAL_STREAM && seal_lane_r == LANE_IDX_W'(lane)) begin
+        o_pl_valid[lane]    = seal_fifo_valid;
+        o_pl_data[lane]     = seal_fifo_out;
+        o_pl_poison[lane]   = 1'b0;
+        lane_pl_ready[lane] = 1'b0;
+      end else begin
+        o_pl_valid[lane]    = lane_pl_valid[lane];
+        o_pl_data[lane]     = lane_pl_data[lane];
+        o_pl_poison[lane]   = lane_pl_poison[lane];
+        lane_pl_ready[lane] = i_pl_ready[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    o_events = '0;
+    o_events[EV_DRAM_ERROR] = error_event_r;
+  end
+
+  // control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r    <= 1'b0;
+      turn_r        <= '0;
+      reads_r       <= '0;
+      lane_reads_r  <= '0;
+      r_valid_r     <= 1'b0;
+      burst_error_r <= '0;
+      error_event_r <= 1'b0;
+      seal_state_r  <= SEAL_IDLE;
+      seal_lane_r   <= '0;
+      seal_in_r     <= '0;
+      seal_out_r    <= '0;
+    end else begin
+      ar_valid_r    <= ar_load || (ar_valid_r && !i_axi_arready);
+      reads_r       <= reads_nxt;
+      r_valid_r     <= r_take;
+      error_event_r <= error_event_nxt;
+      seal_state_r  <= seal_state_nxt;
+      seal_lane_r   <= seal_lane_nxt;
+      if (ar_load) begin
+        turn_r <= (32'(ar_pick) == LANES - 1) ? '0 : ar_pick + 1'b1;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_reads_r[lane] <= lane_reads_r[lane]
+            + READS_W'(ar_load && ar_pick == LANE_IDX_W'(lane))
+            - READS_W'(r_take && i_axi_rlast && r_hit[lane]);
+        if (r_take && r_hit[lane]) begin
+          burst_error_r[lane] <= !i_axi_rlast && (burst_error_r[lane] || r_poison);
+        end
+      end
+      if (seal_state_r != SEAL_STREAM) begin
+        seal_in_r  <= '0;
+        seal_out_r <= '0;
+      end else begin
+        seal_in_r  <= seal_in_r + SEAL_COUNT_W'(seal_push);
+        seal_out_r <= seal_out_r + SEAL_COUNT_W'(seal_pop);
+      end
+    end
+  end
+
+  // request and beat registers, qualified by their valid bits
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_lane_r <= ar_pick;
+      ar_addr_r <= lane_ar_addr[ar_pick];
+    end
+    if (r_take) begin
+      r_lane_r   <= r_hit;
+      r_data_r   <= i_axi_rdata;
+      r_poison_r <= r_poison;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // independent beat count per lane, to check the burst length
+  logic [LANES-1:0][$clog2(UNIT_WORDS)-1:0] sva_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_beat_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (r_take && r_hit[lane]) sva_beat_r[lane] <= sva_beat_r[lane] + 1'b1;
+      end
+    end
+  end
+
+  property p_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_seal_start_valid && !o_seal_ready &&
+        (o_pl_valid == '0) && (o_job_ready == '0);
+  endproperty
+  a_quiet_in_reset :
+  assert property (p_quiet_in_reset)
+  else $error("psb_rdma handshake output high in reset");
+
+  property p_reads_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) reads_r <= READS_W'(MAX_READS);
+  endproperty
+  a_reads_bound :
+  assert property (p_reads_bound)
+  else $error("psb_rdma more than %0d reads outstanding", MAX_READS);
+
+  property p_ar_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid &&
+        $stable(
+        {o_axi_arid, o_axi_araddr}
+    );
+  endproperty
+  a_ar_stable :
+  assert property (p_ar_stable)
+  else $error("psb_rdma AR changed while waiting");
+
+  property p_ar_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> o_axi_araddr[9:0] == '0;
+  endproperty
+  a_ar_aligned :
+  assert property (p_ar_aligned)
+  else $error("psb_rdma burst address not 1 KiB aligned");
+
+  property p_burst_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        r_take |-> i_axi_rlast == (sva_beat_r[i_axi_rid[LANE_IDX_W-1:0]] ==
+        $clog2(
+        UNIT_WORDS
+    )'(UNIT_WORDS - 1));
+  endproperty
+  a_burst_length :
+  assert property (p_burst_length)
+  else $error("psb_rdma R burst is not %0d beats", UNIT_WORDS);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sva_lane
+    property p_pl_stable;
+      @(posedge i_clk) disable iff (!i_rst_n) o_pl_valid[lane] && !i_pl_ready[lane] |=>
+          o_pl_valid[lane] && $stable(
+          {o_pl_data[lane], o_pl_poison[lane]}
+      );
+    endproperty
+    a_pl_stable :
+    assert property (p_pl_stable)
+    else $error("psb_rdma payload of lane %0d changed while stalled", lane);
+  end
+
+  property p_seal_last;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        seal_push |-> i_seal_last == (seal_in_r == SEAL_COUNT_W'(PAYLOAD_BEATS - 1));
+  endproperty
+  a_seal_last :
+  assert property (p_seal_last)
+  else $error("psb_rdma seal stream last flag not on beat %0d", PAYLOAD_BEATS - 1);
+
+  property p_seal_start_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_seal_start_valid && !i_seal_start_ready |=>
+        o_seal_start_valid;
+  endproperty
+  a_seal_start_held :
+  assert property (p_seal_start_held)
+  else $error("psb_rdma seal start dropped before it was taken");
+`endif
+
+endmodule
