@@ -5,8 +5,9 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 BUILDS    := small large
+RTL       ?= rtl
 
-export BUILD VERILATOR PYTHON
+export BUILD VERILATOR PYTHON RTL
 
 UNIT_TESTS :=
 TOP_TESTS  :=
