@@ -1,0 +1,680 @@
+// Page placement, the in-flight table and program status handling. Each
+// page goes to an idle die picked round-robin (channel first) and to a free
+// lane, one program per die, pages in block order. A failed program abandons
+// its block and leaves the job in its table slot until a retarget sends it
+// again, at most three times, and every job ends in one completion.
+module psb_fq_place
+  import psb_pkg::*;
+  import psb_fq_pkg::*;
+#(
+    parameter  int CHANNELS  = 16,
+    parameter  int DIES      = 4,
+    parameter  int LANES     = 2,
+    localparam int DIE_SLOTS = CHANNELS * MAX_DIES,
+    localparam int SLOT_AW   = $clog2(DIE_SLOTS)
+) (
+    input logic  i_clk,
+    input logic  i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // geometry fields only
+    input cfg_t  i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input mode_e i_mode,
+
+    // ckpt
+    input  logic                       i_job_valid,
+    output logic                       o_job_ready,
+    input  page_job_t                  i_job,
+    output logic                       o_done_valid,
+    input  logic                       i_done_ready,
+    output page_done_t                 o_done,
+    output logic       [SEQ_CNT_W-1:0] o_free_pages,
+    output logic                       o_idle,
+
+    // pool
+    output logic                                          o_fetch_valid,
+    input  logic                                          i_fetch_ready,
+    output logic     [  DIE_SLOT_W-1:0]                   o_fetch_slot,
+    output logic     [ POOL_LIST_W-1:0]                   o_fetch_index,
+    input  logic     [     BLOCK_W-1:0]                   i_fetch_block,
+    input  logic     [   DIE_SLOTS-1:0][POOL_COUNT_W-1:0] i_count,
+    input  reserve_t [    RESERVES-1:0]                   i_reserve,
+    input  logic     [POOL_PAGES_W-1:0]                   i_pool_pages,
+
+    // lanes and routes
+    output logic      [LANES-1:0]               o_lane_job_valid,
+    input  logic      [LANES-1:0]               i_lane_job_ready,
+    output page_hdr_t [LANES-1:0]               o_lane_job_hdr,
+    output logic      [LANES-1:0]               o_rd_job_valid,
+    input  logic      [LANES-1:0]               i_rd_job_ready,
+    output read_job_t [LANES-1:0]               o_rd_job,
+    output logic      [LANES-1:0]               o_route_valid,
+    input  logic      [LANES-1:0]               i_route_ready,
+    output route_t                              o_route,
+    input  logic      [LANES-1:0][CHANNELS-1:0] i_chan_ok,
+
+    // program commands, taken at once by a free channel command slot
+    output logic                    o_prog_valid,
+    output logic       [CHAN_W-1:0] o_prog_chan,
+    output flash_cmd_t              o_prog_cmd,
+
+    // page results from the router
+    input logic [LANES-1:0]                 i_page_end,
+    input logic [LANES-1:0][DIE_SLOT_W-1:0] i_page_end_slot,
+    input logic [LANES-1:0][          31:0] i_page_end_crc,
+    input logic [LANES-1:0][     SLOTS-1:0] i_page_end_poison,
+
+    // program statuses
+    input  logic               i_sts_valid,
+    output logic               o_sts_ready,
+    input  logic [SLOT_AW-1:0] i_sts_slot,
+    input  logic               i_sts_fail,
+
+    output logic o_prog_fail,
+    output logic o_die_retired
+);
+
+  localparam int LANE_IW = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int CHAN_IW = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+
+  typedef enum logic [2:0] {
+    D_IDLE,
+    D_READ,
+    D_LOAD,
+    D_MASK,
+    D_PICK,
+    D_WRITE,
+    D_UNPLACED,
+    D_SETTLE
+  } disp_state_e;
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_READ,
+    S_CAPTURE,
+    S_FINISH
+  } sts_state_e;
+
+  // Round-robin order is channel first: position die * CHANNELS + channel
+  function automatic logic [DIE_SLOTS-1:0] to_order(logic [DIE_SLOTS-1:0] mask);
+    logic [DIE_SLOTS-1:0] order;
+    for (int slot = 0; slot < DIE_SLOTS; slot++) begin
+      order[(slot%MAX_DIES)*CHANNELS+slot/MAX_DIES] = mask[slot];
+    end
+    return order;
+  endfunction
+
+  function automatic logic [SLOT_AW-1:0] to_slot(logic [SLOT_AW-1:0] position);
+    logic [SLOT_AW-1:0] slot;
+    slot = '0;
+    for (int index = 0; index < DIE_SLOTS; index++) begin
+      if (32'(position) == (index % MAX_DIES) * CHANNELS + index / MAX_DIES) begin
+        slot = SLOT_AW'(index);
+      end
+    end
+    return slot;
+  endfunction
+
+  logic                                        run_r;
+  mode_e                                       mode_r;
+  logic                                        arm;
+
+  // die cursors
+  die_state_e  [DIE_SLOTS-1:0]                 die_state_r;
+  logic        [DIE_SLOTS-1:0][   BLOCK_W-1:0] die_block_r;
+  logic        [DIE_SLOTS-1:0][    PAGE_W-1:0] die_page_r;
+  logic        [DIE_SLOTS-1:0]                 busy_r;
+  logic        [DIE_SLOTS-1:0]                 busy_nxt;
+  logic        [DIE_SLOTS-1:0]                 held_r;
+  logic        [DIE_SLOTS-1:0]                 held_nxt;
+  logic        [DIE_SLOTS-1:0][RETARGET_W-1:0] retargets_r;
+  logic        [DIE_SLOTS-1:0][RETARGET_W-1:0] retargets_nxt;
+  logic        [DIE_SLOTS-1:0][          31:0] crc_r;
+  logic        [DIE_SLOTS-1:0][     SLOTS-1:0] poison_r;
+
+  // space
+  logic        [SEQ_CNT_W-1:0]                 committed_r;
+  logic        [SEQ_CNT_W-1:0]                 committed_nxt;
+  logic        [DIE_SLOTS-1:0]                 free_pool;
+  logic        [DIE_SLOTS-1:0]                 free_reserve;
+  logic                                        maybe_pool;
+  logic                                        maybe_any;
+
+  // job queue
+  logic                                        job_fifo_valid;
+  logic                                        job_fifo_pop;
+  page_job_t                                   job_fifo_head;
+  logic        [          1:0]                 job_count;
+
+  // dispatch
+  disp_state_e                                 disp_state_r;
+  disp_state_e                                 disp_state_nxt;
+  logic                                        retarget_src_r;
+  logic        [  SLOT_AW-1:0]                 src_slot_r;
+  logic        [  LANE_IW-1:0]                 lane_r;
+  logic        [  LANE_IW-1:0]                 lane_ptr_r;
+  logic                                        kind_any_r;
+  page_job_t                                   job_r;
+  logic        [DIE_SLOTS-1:0]                 pick_mask_r;
+  logic                                        unplaceable_r;
+  logic        [  SLOT_AW-1:0]                 target_r;
+  logic        [  SLOT_AW-1:0]                 rr_position_r;
+  logic        [    LANES-1:0]                 lane_free;
+  logic                                        lane_found;
+  logic        [  LANE_IW-1:0]                 lane_pick;
+  logic        [DIE_SLOTS-1:0]                 own_ok;
+  logic        [  SLOT_AW-1:0]                 retarget_pick;
+  logic        [DIE_SLOTS-1:0]                 chan_ok_die;
+  logic        [DIE_SLOTS-1:0]                 held_block;
+  logic        [DIE_SLOTS-1:0]                 pool_mask;
+  logic        [DIE_SLOTS-1:0]                 any_mask;
+  logic        [DIE_SLOTS-1:0]                 above;
+  logic        [DIE_SLOTS-1:0]                 order_pick;
+  logic        [  SLOT_AW-1:0]                 pick_position;
+  logic        [   CHAN_W-1:0]                 target_chan;
+  logic        [    DIE_W-1:0]                 target_die;
+  logic                                        write_ok;
+  logic                                        dispatch;
+  logic                                        disp_read;
+
+  // status handling
+  sts_state_e                                  sts_state_r;
+  sts_state_e                                  sts_state_nxt;
+  logic        [  SLOT_AW-1:0]                 sts_slot_r;
+  logic        [  SLOT_AW-1:0]                 sts_slot_in;
+  logic                                        sts_fail_r;
+  slot_entry_t                                 sts_entry_r;
+  logic                                        sts_take;
+  logic                                        sts_read;
+  logic                                        sts_done_req;
+
+  // in-flight table
+  logic                                        table_we;
+  logic        [  SLOT_AW-1:0]                 table_waddr;
+  slot_entry_t                                 table_wdata;
+  logic                                        table_re;
+  logic        [  SLOT_AW-1:0]                 table_raddr;
+  slot_entry_t                                 table_rdata;
+
+  // completions and lanes
+  logic                                        done_valid_r;
+  page_done_t                                  done_r;
+  logic                                        done_load;
+  page_done_t                                  done_in;
+  logic                                        disp_done_grant;
+  logic        [    LANES-1:0]                 hdr_valid_r;
+  page_hdr_t   [    LANES-1:0]                 hdr_r;
+  logic        [    LANES-1:0]                 rd_valid_r;
+  read_job_t   [    LANES-1:0]                 rd_r;
+  logic                                        idle_r;
+  logic                                        job_ready_raw;
+  logic                                        prog_fail_r;
+
+  assign arm = mode_r == MODE_IDLE && i_mode == MODE_ARMED;
+
+  for (genvar slot = 0; slot < DIE_SLOTS; slot++) begin : g_chan_ok
+    assign chan_ok_die[slot] = i_chan_ok[lane_r][slot/MAX_DIES];
+  end
+
+  // Job queue
+  psb_fifo #(
+      .WIDTH($bits(page_job_t)),
+      .DEPTH(2)
+  ) u_jobs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_job_valid && run_r),
+      .o_push_ready(job_ready_raw),
+      .i_push_data (i_job),
+      .o_pop_valid (job_fifo_valid),
+      .i_pop_ready (job_fifo_pop),
+      .o_pop_data  (job_fifo_head),
+      .o_count     (job_count)
+  );
+  assign o_job_ready = job_ready_raw && run_r;
+
+  // In-flight table, one slot per die
+  psb_ram_1r1w #(
+      .WIDTH($bits(slot_entry_t)),
+      .DEPTH(DIE_SLOTS)
+  ) u_table (
+      .i_clk  (i_clk),
+      .i_we   (table_we),
+      .i_waddr(table_waddr),
+      .i_wdata(table_wdata),
+      .i_re   (table_re),
+      .i_raddr(table_raddr),
+      .o_rdata(table_rdata)
+  );
+
+  // Table read port, status handling first
+  assign sts_read = sts_state_r == S_READ;
+  assign disp_read = disp_state_r == D_READ && !sts_read;
+  assign table_re = sts_read || disp_read;
+  assign table_raddr = sts_read ? sts_slot_r : src_slot_r;
+
+  // Dispatch --------------------------------------------------------------
+
+  // lane choice, rotating from the lane after the last one used
+  always_comb begin
+    lane_found = 1'b0;
+    lane_pick  = lane_ptr_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_free[lane] = !hdr_valid_r[lane] && !rd_valid_r[lane] && i_route_ready[lane];
+    end
+    for (int step = 0; step < LANES; step++) begin
+      logic [LANE_IW-1:0] lane;
+      lane = LANE_IW'((32'(lane_ptr_r) + step) % LANES);
+      if (!lane_found && lane_free[lane]) begin
+        lane_found = 1'b1;
+        lane_pick  = lane;
+      end
+    end
+  end
+
+  // A retarget whose own die still has space goes first, so a held die
+  // never blocks every retarget.
+  always_comb begin
+    own_ok = held_r & (free_pool | free_reserve);
+    for (int slot = 0; slot < DIE_SLOTS; slot++) begin
+      own_ok[slot] = own_ok[slot] && i_chan_ok[lane_pick][slot/MAX_DIES];
+    end
+    retarget_pick = SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'((own_ok != '0) ? own_ok : held_r)));
+  end
+
+  // Dies a job may take: idle, channel free for the lane, space of the
+  // right kind. A held die is reserved for its own retarget.
+  always_comb begin
+    held_block = held_r;
+    if (retarget_src_r) held_block[src_slot_r] = 1'b0;
+    pool_mask = ~held_block & chan_ok_die & free_pool;
+    any_mask  = ~held_block & chan_ok_die & (free_pool | free_reserve);
+  end
+
+  always_comb begin
+    for (int position = 0; position < DIE_SLOTS; position++) begin
+      above[position] = position > 32'(rr_position_r);
+    end
+    order_pick = ((pick_mask_r & above) != '0) ? (pick_mask_r & above) : pick_mask_r;
+    pick_position = SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'(order_pick)));
+  end
+
+  assign target_chan = CHAN_W'(target_r[SLOT_AW-1:DIE_W]);
+  assign target_die = target_r[DIE_W-1:0];
+  assign write_ok = !busy_r[target_r] && i_chan_ok[lane_r][CHAN_IW'(target_chan)] &&
+      (die_state_r[target_r] == DS_POOL ||
+       (die_state_r[target_r] == DS_RESERVE && kind_any_r)) &&
+      !(held_r[target_r] && !(retarget_src_r && target_r == src_slot_r));
+  assign dispatch = disp_state_r == D_WRITE && write_ok;
+  assign disp_done_grant = disp_state_r == D_UNPLACED && !sts_done_req && !done_valid_r;
+  assign job_fifo_pop = !retarget_src_r && (dispatch || disp_done_grant);
+
+  always_comb begin
+    disp_state_nxt = disp_state_r;
+    case (disp_state_r)
+      D_IDLE: begin
+        if (run_r && lane_found && (held_r != '0 || job_fifo_valid)) begin
+          disp_state_nxt = (held_r != '0) ? D_READ : D_MASK;
+        end
+      end
+      D_READ:     if (!sts_read) disp_state_nxt = D_LOAD;
+      D_LOAD:     disp_state_nxt = D_MASK;
+      D_MASK:     disp_state_nxt = D_PICK;
+      D_PICK: begin
+        if (unplaceable_r) disp_state_nxt = D_UNPLACED;
+        else if (pick_mask_r != '0) disp_state_nxt = D_WRITE;
+        else disp_state_nxt = D_IDLE;
+      end
+      D_WRITE:    disp_state_nxt = write_ok ? D_SETTLE : D_IDLE;
+      D_UNPLACED: if (disp_done_grant) disp_state_nxt = D_SETTLE;
+      default:    disp_state_nxt = D_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disp_state_r   <= D_IDLE;
+      retarget_src_r <= 1'b0;
+      src_slot_r     <= '0;
+      lane_r         <= '0;
+      lane_ptr_r     <= '0;
+      kind_any_r     <= 1'b0;
+      pick_mask_r    <= '0;
+      unplaceable_r  <= 1'b0;
+      target_r       <= '0;
+      rr_position_r  <= SLOT_AW'(DIE_SLOTS - 1);
+    end else begin
+      disp_state_r <= disp_state_nxt;
+      case (disp_state_r)
+        D_IDLE: begin
+          lane_r         <= lane_pick;
+          retarget_src_r <= held_r != '0;
+          src_slot_r     <= retarget_pick;
+          kind_any_r     <= held_r != '0 || job_fifo_head.hdr.ptype == PT_SEAL;
+        end
+        D_MASK: begin
+          pick_mask_r   <= to_order(kind_any_r && pool_mask == '0 ? any_mask : pool_mask);
+          unplaceable_r <= kind_any_r ? !maybe_any : !maybe_pool;
+        end
+        D_PICK:  target_r <= to_slot(pick_position);
+        D_WRITE: begin
+          if (write_ok) begin
+            lane_ptr_r    <= LANE_IW'((32'(lane_r) + 1) % LANES);
+            rr_position_r <= SLOT_AW'(32'(target_die) * CHANNELS + 32'(target_chan));
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The job travels in a register so the queue head and the table read port
+  // are free while we pick the die.
+  always_ff @(posedge i_clk) begin
+    if (disp_state_r == D_IDLE) job_r <= job_fifo_head;
+    if (disp_state_r == D_LOAD) job_r <= table_rdata.job;
+  end
+
+  assign table_we    = dispatch;
+  assign table_waddr = target_r;
+  assign table_wdata = '{job: job_r, block: die_block_r[target_r], page: die_page_r[target_r]};
+
+  // route and program command
+  assign o_route = '{chan: target_chan, slot: DIE_SLOT_W'(target_r)};
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_route
+    assign o_route_valid[lane] = dispatch && 32'(lane_r) == lane;
+  end
+  assign o_prog_valid = dispatch;
+  assign o_prog_chan = target_chan;
+  assign o_prog_cmd = '{
+          op: FOP_PROGRAM,
+          die: target_die,
+          block: die_block_r[target_r],
+          page: die_page_r[target_r],
+          tag: FTAG_W'(target_r)
+      };
+
+  // lane header and read job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_valid_r <= '0;
+      rd_valid_r  <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (dispatch && 32'(lane_r) == lane) begin
+          hdr_valid_r[lane] <= 1'b1;
+          rd_valid_r[lane]  <= 1'b1;
+        end else begin
+          if (i_lane_job_ready[lane]) hdr_valid_r[lane] <= 1'b0;
+          if (i_rd_job_ready[lane]) rd_valid_r[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dispatch && 32'(lane_r) == lane) begin
+        hdr_r[lane] <= job_r.hdr;
+        rd_r[lane] <= '{
+            src: job_r.src,
+            slot_valid: job_r.hdr.slot_valid,
+            entry: job_r.hdr.entry,
+            src_offset: job_r.src_offset,
+            valid_len: job_r.hdr.valid_len
+        };
+      end
+    end
+  end
+
+  assign o_lane_job_valid = hdr_valid_r;
+  assign o_lane_job_hdr = hdr_r;
+  assign o_rd_job_valid = rd_valid_r;
+  assign o_rd_job = rd_r;
+
+  // Status handling -------------------------------------------------------
+
+  assign o_sts_ready = run_r && sts_state_r == S_IDLE;
+  assign sts_take = i_sts_valid && o_sts_ready;
+  assign sts_slot_in = i_sts_slot;
+  assign sts_done_req = sts_state_r == S_FINISH &&
+      !(sts_fail_r && retargets_r[sts_slot_r] != RETARGET_W'(MAX_RETARGETS));
+
+  always_comb begin
+    sts_state_nxt = sts_state_r;
+    case (sts_state_r)
+      S_IDLE:    if (sts_take) sts_state_nxt = S_READ;
+      S_READ:    sts_state_nxt = S_CAPTURE;
+      S_CAPTURE: sts_state_nxt = S_FINISH;
+      default:   if (!sts_done_req || !done_valid_r) sts_state_nxt = S_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sts_state_r <= S_IDLE;
+      sts_slot_r  <= '0;
+      sts_fail_r  <= 1'b0;
+    end else begin
+      sts_state_r <= sts_state_nxt;
+      if (sts_take) begin
+        sts_slot_r <= sts_slot_in;
+        sts_fail_r <= i_sts_fail;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sts_state_r == S_CAPTURE) sts_entry_r <= table_rdata;
+  end
+
+  // page results, written when the last beat reaches the channel
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_page_end[lane]) begin
+        crc_r[SLOT_AW'(i_page_end_slot[lane])]    <= i_page_end_crc[lane];
+        poison_r[SLOT_AW'(i_page_end_slot[lane])] <= i_page_end_poison[lane];
+      end
+    end
+  end
+
+  // Completions -----------------------------------------------------------
+
+  always_comb begin
+    done_load = 1'b0;
+    done_in   = '0;
+    if (sts_done_req && !done_valid_r) begin
+      done_load = 1'b1;
+      done_in.seq = sts_entry_r.job.hdr.seq;
+      done_in.ptype = sts_entry_r.job.hdr.ptype;
+      done_in.placed = !sts_fail_r;
+      done_in.addr = '{
+          chan: CHAN_W'(sts_slot_r[SLOT_AW-1:DIE_W]),
+          die: sts_slot_r[DIE_W-1:0],
+          block: sts_entry_r.block,
+          page: sts_entry_r.page
+      };
+      done_in.crc = crc_r[sts_slot_r];
+      done_in.poison = poison_r[sts_slot_r];
+      done_in.slot_valid = sts_entry_r.job.hdr.slot_valid;
+      done_in.entry = sts_entry_r.job.hdr.entry;
+    end else if (disp_done_grant) begin
+      done_load          = 1'b1;
+      done_in.seq        = job_r.hdr.seq;
+      done_in.ptype      = job_r.hdr.ptype;
+      done_in.placed     = 1'b0;
+      done_in.slot_valid = job_r.hdr.slot_valid;
+      done_in.entry      = job_r.hdr.entry;
+      if (retarget_src_r) begin
+        done_in.crc    = crc_r[src_slot_r];
+        done_in.poison = poison_r[src_slot_r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else if (done_load) begin
+      done_valid_r <= 1'b1;
+    end else if (i_done_ready) begin
+      done_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_load) done_r <= done_in;
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done       = done_r;
+
+  // Die cursors -----------------------------------------------------------
+
+  psb_fq_die #(
+      .CHANNELS(CHANNELS),
+      .DIES    (DIES)
+  ) u_die (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_arm          (arm),
+      .i_place        (dispatch),
+      .i_place_slot   (target_r),
+      .i_fail         (sts_take && i_sts_fail),
+      .i_fail_slot    (sts_slot_in),
+      .i_busy_nxt     (busy_nxt),
+      .i_committed_nxt(committed_nxt),
+      .o_fetch_valid  (o_fetch_valid),
+      .i_fetch_ready  (i_fetch_ready),
+      .o_fetch_slot   (o_fetch_slot),
+      .o_fetch_index  (o_fetch_index),
+      .i_fetch_block  (i_fetch_block),
+      .i_count        (i_count),
+      .i_reserve      (i_reserve),
+      .i_pool_pages   (i_pool_pages),
+      .o_state        (die_state_r),
+      .o_block        (die_block_r),
+      .o_page         (die_page_r),
+      .o_free_pool    (free_pool),
+      .o_free_reserve (free_reserve),
+      .o_maybe_pool   (maybe_pool),
+      .o_maybe_any    (maybe_any),
+      .o_free_pages   (o_free_pages),
+      .o_retired      (o_die_retired)
+  );
+
+  // busy, held and retarget counts per die slot
+  always_comb begin
+    busy_nxt      = busy_r;
+    held_nxt      = held_r;
+    retargets_nxt = retargets_r;
+    committed_nxt = committed_r;
+
+    if (i_job_valid && o_job_ready) committed_nxt = committed_nxt + 1'b1;
+    if (dispatch) begin
+      busy_nxt[target_r] = 1'b1;
+      if (retarget_src_r) begin
+        held_nxt[src_slot_r]    = 1'b0;
+        retargets_nxt[target_r] = retargets_r[src_slot_r] + 1'b1;
+      end else begin
+        retargets_nxt[target_r] = '0;
+        committed_nxt           = committed_nxt - 1'b1;
+      end
+    end
+    if (disp_done_grant) begin
+      if (retarget_src_r) held_nxt[src_slot_r] = 1'b0;
+      else committed_nxt = committed_nxt - 1'b1;
+    end
+    if (sts_state_r == S_FINISH && sts_state_nxt == S_IDLE) begin
+      busy_nxt[sts_slot_r] = 1'b0;
+      if (sts_fail_r && !sts_done_req) held_nxt[sts_slot_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r       <= 1'b0;
+      mode_r      <= MODE_IDLE;
+      busy_r      <= '0;
+      held_r      <= '0;
+      retargets_r <= '0;
+      committed_r <= '0;
+      prog_fail_r <= 1'b0;
+      idle_r      <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+      mode_r <= i_mode;
+      busy_r <= busy_nxt;
+      held_r <= held_nxt;
+      retargets_r <= retargets_nxt;
+      committed_r <= committed_nxt;
+      prog_fail_r <= sts_take && i_sts_fail;
+      idle_r <= committed_nxt == '0 && busy_nxt == '0 && held_nxt == '0 &&
+          disp_state_nxt == D_IDLE && sts_state_nxt == S_IDLE && !done_valid_r && !done_load;
+    end
+  end
+
+  assign o_idle      = idle_r;
+  assign o_prog_fail = prog_fail_r;
+
+`ifndef SYNTHESIS
+  property p_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |=> !o_job_ready && !o_done_valid && !o_sts_ready &&
+        o_lane_job_valid == '0 && o_rd_job_valid == '0;
+  endproperty
+  a_quiet_in_reset :
+  assert property (p_quiet_in_reset)
+  else $error("psb_fq_place handshake active in reset");
+
+  property p_done_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid &&
+        $stable(
+        o_done
+    );
+  endproperty
+  a_done_stable :
+  assert property (p_done_stable)
+  else $error("psb_fq_place completion changed while stalled");
+
+  // one program per die, and statuses only for dies that have one
+  property p_one_program;
+    @(posedge i_clk) disable iff (!i_rst_n) dispatch |-> !busy_r[target_r];
+  endproperty
+  a_one_program :
+  assert property (p_one_program)
+  else $error("psb_fq_place second program on a die");
+
+  property p_status_known;
+    @(posedge i_clk) disable iff (!i_rst_n) sts_take |-> busy_r[sts_slot_in];
+  endproperty
+  a_status_known :
+  assert property (p_status_known)
+  else $error("psb_fq_place status for a die with no program");
+
+  property p_retarget_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        dispatch && retarget_src_r |-> retargets_r[src_slot_r] < RETARGET_W'(MAX_RETARGETS);
+  endproperty
+  a_retarget_bound :
+  assert property (p_retarget_bound)
+  else $error("psb_fq_place more than three retargets");
+
+  // first attempts use pool blocks only
+  property p_reserve_use;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        dispatch && die_state_r[target_r] == DS_RESERVE |-> kind_any_r;
+  endproperty
+  a_reserve_use :
+  assert property (p_reserve_use)
+  else $error("psb_fq_place first attempt on a reserve block");
+
+  // the committed count is the job queue's fill
+  property p_committed_count;
+    @(posedge i_clk) disable iff (!i_rst_n) committed_r == SEQ_CNT_W'(job_count);
+  endproperty
+  a_committed_count :
+  assert property (p_committed_count)
+  else $error("psb_fq_place committed count off");
+`endif
+
+endmodule
