@@ -23,17 +23,17 @@ all: lint elab test
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 lint-verilator-%:
-	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/psb_$*.f --top-module psb_top_$*
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint_waivers.vlt -F $(RTL)/psb_$*.f --top-module psb_top_$*
 
 lint-slang-%:
-	$(SLANG) --quiet --max-constexpr-steps 10000000 -f rtl/psb_$*.f --top psb_top_$*
+	$(SLANG) --quiet --max-constexpr-steps 10000000 -F $(RTL)/psb_$*.f --top psb_top_$*
 
 # elab: Yosys reads the whole design and checks for latches, loops and drivers
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS --max-constexpr-steps 10000000 -f rtl/psb_$*.f --top psb_top_$*; script syn/elab.ys"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS --max-constexpr-steps 10000000 -F $(RTL)/psb_$*.f --top psb_top_$*; script syn/elab.ys"
 	@echo "elab-$*: PASS"
 
 test: unit-tests top-tests
