@@ -10,6 +10,7 @@ psb_pwrmon.sv
 psb_seq_energy.sv
 psb_seq.sv
 psb_fence.sv
+psb_wcq_walk.sv
 psb_wcq.sv
 psb_rdma_lane.sv
 psb_rdma.sv
