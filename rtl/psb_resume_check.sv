@@ -1,0 +1,438 @@
+// Receive side of the resume engine. We take the message beats of each read
+// from the decoder whose turn it is, run the payload and header CRCs as the
+// beats stream past, count the zero bits of a trailer for the erased test and
+// pick the page CRC list and not-placed bits out of a seal payload. Each read
+// ends in one verdict, three cycles after its last beat.
+module psb_resume_check
+  import psb_pkg::*;
+  import psb_crc_pkg::*;
+#(
+    parameter  int DECODERS        = 1,
+    // the build's page limit, which hides the package's widest-build value
+    /* verilator lint_off VARHIDDEN */
+    parameter  int MAX_PAGES       = 768,
+    /* verilator lint_on VARHIDDEN */
+    localparam int DECODER_W       = (DECODERS > 1) ? $clog2(DECODERS) : 1,
+    localparam int CRC_WORDS       = MAX_PAGES / 2,
+    localparam int CRC_ADDR_W      = $clog2(CRC_WORDS),
+    localparam int UNPLACED_WORDS  = (MAX_PAGES + BEAT_W - 1) / BEAT_W,
+    localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // read handed to fq
+    input logic i_issue,
+    input logic i_issue_full,
+    input logic i_issue_seal,
+    input logic i_drain,
+
+    // header and seal checks
+    input logic [GEN_W-1:0] i_gen_min,
+    input logic [GEN_W-1:0] i_gen_max,
+    input logic [GEN_W-1:0] i_candidate,
+
+    // decoder outputs; the corrected bit count is not used
+    input  logic [DECODERS-1:0]             i_msg_valid,
+    output logic [DECODERS-1:0]             o_msg_ready,
+    input  logic [DECODERS-1:0][BEAT_W-1:0] i_msg_data,
+    input  logic [DECODERS-1:0]             i_msg_last,
+    input  logic [DECODERS-1:0]             i_msg_fail,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [DECODERS-1:0][       7:0] i_msg_nerr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic o_idle,
+
+    // verdict of one read
+    output logic                 o_res_valid,
+    output logic                 o_res_erased,
+    output logic                 o_res_trailer_fail,
+    output logic                 o_res_header_ok,
+    output logic                 o_res_range_ok,
+    output logic [    GEN_W-1:0] o_res_generation,
+    output logic [    SEQ_W-1:0] o_res_seq,
+    output logic [          7:0] o_res_type,
+    output logic [          4:0] o_res_chunk_fails,
+    output logic                 o_res_crc_match,
+    output logic [         31:0] o_res_crc,
+    output logic                 o_res_seal_ok,
+    output logic [    SEQ_W-1:0] o_res_pages,
+    output logic [SEQ_CNT_W-1:0] o_res_unplaced,
+
+    // seal records for the tables
+    output logic                       o_crc_we,
+    output logic [     CRC_ADDR_W-1:0] o_crc_addr,
+    output logic [         BEAT_W-1:0] o_crc_data,
+    output logic                       o_unplaced_we,
+    output logic [UNPLACED_ADDR_W-1:0] o_unplaced_addr,
+    output logic [         BEAT_W-1:0] o_unplaced_data
+);
+
+  localparam int WORD_W = $clog2(PAYLOAD_BEATS);
+  localparam int OUTSTANDING_W = 6;
+  localparam int ERASED_ZEROS = 16;
+  localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
+  localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
+
+  function automatic logic [6:0] count_ones(logic [BEAT_W-1:0] word);
+    logic [7:0][3:0] byte_count;
+    logic [6:0] total;
+    for (int byte_index = 0; byte_index < 8; byte_index++) begin
+      byte_count[byte_index] = '0;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        byte_count[byte_index] = byte_count[byte_index] + 4'(word[8*byte_index+bit_index]);
+      end
+    end
+    total = '0;
+    for (int byte_index = 0; byte_index < 8; byte_index++) begin
+      total = total + 7'(byte_count[byte_index]);
+    end
+    return total;
+  endfunction
+
+  // bits of not-placed word j that stand for pages below N
+  function automatic logic [BEAT_W-1:0] pages_below(logic [31:0] pages,
+                                                    logic [UNPLACED_ADDR_W-1:0] word);
+    logic [32:0] first;
+    logic [32:0] left;
+    first = 33'(word) << 6;
+    left  = {1'b0, pages} - first;
+    if ({1'b0, pages} <= first) return '0;
+    if (left >= 33'(BEAT_W)) return '1;
+    return (BEAT_W'(1) << left[5:0]) - BEAT_W'(1);
+  endfunction
+
+  // receive position
+  logic [DECODER_W-1:0] decoder_r;
+  logic [DECODER_W-1:0] decoder_nxt;
+  logic active_r;
+  logic active_nxt;
+  logic full_r;
+  logic full_nxt;
+  logic seal_r;
+  logic seal_nxt;
+  logic [4:0] codeword_r;
+  logic [4:0] codeword_nxt;
+  logic [PAGE_BEAT_W-1:0] beat_r;
+  logic [PAGE_BEAT_W-1:0] beat_nxt;
+  logic [OUTSTANDING_W-1:0] outstanding_r;
+  logic [OUTSTANDING_W-1:0] outstanding_nxt;
+  logic take;
+  logic take_last;
+  logic take_final;
+  logic [BEAT_W-1:0] take_data;
+  logic [DECODERS-1:0] last_taken;
+  logic [OUTSTANDING_W-1:0] lasts;
+
+  // registered beat
+  logic s1_valid_r;
+  logic [BEAT_W-1:0] s1_data_r;
+  logic s1_last_r;
+  logic s1_fail_r;
+  logic s1_final_r;
+  logic s1_payload_r;
+  logic [WORD_W-1:0] s1_word_r;
+
+  // running checks
+  logic [31:0] payload_crc_r;
+  logic [31:0] header_crc_r;
+  logic [ZERO_COUNT_W-1:0] zeros_r;
+  logic [4:0] chunk_fails_r;
+  logic trailer_fail_r;
+  logic [BEAT_W-1:0] word0_r;
+  logic [SEQ_W-1:0] seq_r;
+  logic [7:0] type_r;
+  logic header_crc_ok_r;
+  logic payload_crc_ok_r;
+  logic seal_head_ok_r;
+  logic [31:0] seal_pages_r;
+  logic count_pending_r;
+  logic [BEAT_W-1:0] count_word_r;
+  logic [SEQ_CNT_W-1:0] unplaced_r;
+  logic finish_r;
+
+  // verdict fields
+  logic [GEN_W-1:0] generation;
+  logic [SEQ_W-1:0] seq;
+  logic [7:0] page_type;
+  logic magic_ok;
+  logic range_ok;
+  logic seal_ok;
+
+  logic [WORD_W-1:0] s1_header_word;
+  logic s1_in_crc_list;
+  logic s1_in_unplaced;
+  logic [WORD_W-1:0] crc_word;
+  logic [WORD_W-1:0] unplaced_word;
+
+  // Decoder rotation
+  // We take beats only from the decoder serving the read in flight. While
+  // draining after a stop every decoder is emptied, whatever its turn.
+  always_comb begin
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      o_msg_ready[decoder] = i_rst_n && (i_drain || (DECODER_W'(decoder) == decoder_r));
+      last_taken[decoder]  = i_msg_valid[decoder] && o_msg_ready[decoder] && i_msg_last[decoder];
+    end
+  end
+
+  always_comb begin
+    lasts = '0;
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      lasts = lasts + OUTSTANDING_W'(last_taken[decoder]);
+    end
+  end
+
+  assign take = i_msg_valid[decoder_r] && o_msg_ready[decoder_r];
+  assign take_data = i_msg_data[decoder_r];
+  assign take_last = take && i_msg_last[decoder_r];
+  assign take_final = take_last && (codeword_r == (full_r ? 5'(CHUNKS) : 5'd0));
+
+  always_comb begin
+    decoder_nxt     = decoder_r;
+    active_nxt      = active_r;
+    full_nxt        = full_r;
+    seal_nxt        = seal_r;
+    codeword_nxt    = codeword_r;
+    beat_nxt        = beat_r;
+    outstanding_nxt = outstanding_r - lasts;
+
+    if (take) begin
+      beat_nxt = beat_r + 1'b1;
+    end
+    if (take_last) begin
+      codeword_nxt = codeword_r + 1'b1;
+    end
+    if (take_final) begin
+      active_nxt   = 1'b0;
+      beat_nxt     = '0;
+      codeword_nxt = '0;
+      decoder_nxt  = (32'(decoder_r) == DECODERS - 1) ? '0 : decoder_r + 1'b1;
+    end
+
+    if (i_issue) begin
+      active_nxt = 1'b1;
+      full_nxt = i_issue_full;
+      seal_nxt = i_issue_seal;
+      outstanding_nxt = outstanding_nxt + (i_issue_full ? OUTSTANDING_W'(CHUNKS + 1) :
+          OUTSTANDING_W'(1));
+    end
+  end
+
+  // idle once the last verdict is out, so a stop never leaves one behind
+  assign o_idle = (outstanding_r == '0) && !s1_valid_r && !finish_r && !o_res_valid;
+
+  // Beat register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= take && active_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      s1_data_r    <= take_data;
+      s1_last_r    <= i_msg_last[decoder_r];
+      s1_fail_r    <= i_msg_fail[decoder_r];
+      s1_final_r   <= take_final;
+      s1_payload_r <= full_r && !beat_r[PAGE_BEAT_W-1];
+      s1_word_r    <= beat_r[WORD_W-1:0];
+    end
+  end
+
+  // Seal payload positions
+  assign s1_header_word = s1_word_r & WORD_W'(TRAILER_MSG_BEATS - 1);
+  assign crc_word = s1_word_r - WORD_W'(SEAL_WORD_CRC);
+  assign unplaced_word = s1_word_r - WORD_W'(SEAL_WORD_UNPLACED);
+  assign s1_in_crc_list = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_CRC)) &&
+      (32'(crc_word) < CRC_WORDS);
+  assign s1_in_unplaced = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_UNPLACED)) &&
+      (32'(unplaced_word) < UNPLACED_WORDS);
+
+  // Running checks
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      payload_crc_r  <= CRC32C_INIT;
+      header_crc_r   <= CRC32C_INIT;
+      zeros_r        <= '0;
+      chunk_fails_r  <= '0;
+      trailer_fail_r <= 1'b0;
+      seal_head_ok_r <= 1'b0;
+      seal_pages_r   <= '1;
+      unplaced_r     <= '0;
+    end else begin
+      if (s1_valid_r && s1_payload_r) begin
+        payload_crc_r <= crc32c_beat(payload_crc_r, s1_data_r);
+        if (s1_last_r && s1_fail_r) begin
+          chunk_fails_r <= chunk_fails_r + 1'b1;
+        end
+        if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER)) begin
+          seal_head_ok_r <= (s1_data_r[31:0] == SEAL_MAGIC) && (s1_data_r[63:32] == i_candidate);
+        end
+        if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
+          seal_pages_r <= s1_data_r[31:0];
+        end
+      end
+
+      if (s1_valid_r && !s1_payload_r) begin
+        zeros_r <= zeros_r + ZERO_COUNT_W'(7'(BEAT_W) - count_ones(s1_data_r));
+        if (s1_header_word != WORD_W'(HEADER_CRC_WORD)) begin
+          header_crc_r <= crc32c_beat(header_crc_r, s1_data_r);
+        end
+        if (s1_last_r) begin
+          trailer_fail_r <= s1_fail_r;
+        end
+      end
+
+      if (count_pending_r) begin
+        unplaced_r <= unplaced_r + SEQ_CNT_W'(count_ones(count_word_r));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && !s1_payload_r) begin
+      if (s1_header_word == '0) word0_r <= s1_data_r;
+      if (s1_header_word == WORD_W'(1)) begin
+        seq_r  <= s1_data_r[SEQ_W-1:0];
+        type_r <= s1_data_r[23:16];
+      end
+      if (s1_header_word == WORD_W'(HEADER_CRC_WORD)) begin
+        header_crc_ok_r  <= (crc32c_final(header_crc_r) == s1_data_r[31:0]);
+        payload_crc_ok_r <= (crc32c_final(payload_crc_r) == s1_data_r[63:32]);
+      end
+    end
+  end
+
+  // Not-placed bits below N, counted a cycle later
+  always_ff @(posedge i_clk) begin
+    count_word_r <= s1_data_r & pages_below(seal_pages_r, UNPLACED_ADDR_W'(unplaced_word));
+  end
+
+  // Seal record writes
+  always_ff @(posedge i_clk) begin
+    o_crc_addr      <= CRC_ADDR_W'(crc_word);
+    o_crc_data      <= s1_data_r;
+    o_unplaced_addr <= UNPLACED_ADDR_W'(unplaced_word);
+    o_unplaced_data <= s1_data_r;
+  end
+
+  // Verdict
+  assign generation = word0_r[63:32];
+  assign seq = seq_r;
+  assign page_type = type_r;
+  assign magic_ok = (word0_r[31:0] == PAGE_MAGIC);
+  assign range_ok = (32'(seq) < MAX_PAGES) && (page_type >= PT_DATA) && (page_type <= PT_SEAL) &&
+      (generation >= i_gen_min) && (generation <= i_gen_max);
+  assign seal_ok = seal_head_ok_r && (seal_pages_r < 32'(MAX_PAGES)) &&
+      (seal_pages_r[SEQ_W-1:0] == seq);
+
+  always_ff @(posedge i_clk) begin
+    if (finish_r) begin
+      o_res_erased       <= trailer_fail_r && (zeros_r <= ZERO_COUNT_W'(ERASED_ZEROS));
+      o_res_trailer_fail <= trailer_fail_r;
+      o_res_header_ok    <= !trailer_fail_r && magic_ok && header_crc_ok_r;
+      o_res_range_ok     <= range_ok;
+      o_res_generation   <= generation;
+      o_res_seq          <= seq;
+      o_res_type         <= page_type;
+      o_res_chunk_fails  <= chunk_fails_r;
+      o_res_crc_match    <= payload_crc_ok_r;
+      o_res_crc          <= crc32c_final(payload_crc_r);
+      o_res_seal_ok      <= seal_ok;
+      o_res_pages        <= seal_pages_r[SEQ_W-1:0];
+      o_res_unplaced     <= unplaced_r;
+    end
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decoder_r       <= '0;
+      active_r        <= 1'b0;
+      full_r          <= 1'b0;
+      seal_r          <= 1'b0;
+      codeword_r      <= '0;
+      beat_r          <= '0;
+      outstanding_r   <= '0;
+      count_pending_r <= 1'b0;
+      finish_r        <= 1'b0;
+      o_res_valid     <= 1'b0;
+      o_crc_we        <= 1'b0;
+      o_unplaced_we   <= 1'b0;
+    end else begin
+      decoder_r       <= decoder_nxt;
+      active_r        <= active_nxt;
+      full_r          <= full_nxt;
+      seal_r          <= seal_nxt;
+      codeword_r      <= codeword_nxt;
+      beat_r          <= beat_nxt;
+      outstanding_r   <= outstanding_nxt;
+      count_pending_r <= s1_valid_r && s1_in_unplaced;
+      finish_r        <= s1_valid_r && s1_final_r;
+      o_res_valid     <= finish_r;
+      o_crc_we        <= s1_valid_r && s1_in_crc_list;
+      o_unplaced_we   <= s1_valid_r && s1_in_unplaced;
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |-> (o_msg_ready == '0);
+  endproperty
+  a_quiet_in_reset :
+  assert property (p_quiet_in_reset)
+  else $error("psb_resume_check ready high in reset");
+
+  // one read at a time, and only after the previous verdict is out
+  property p_one_in_flight;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |->
+        !active_r && !s1_valid_r && !finish_r && !count_pending_r;
+  endproperty
+  a_one_in_flight :
+  assert property (p_one_in_flight)
+  else $error("psb_resume_check read issued while another is in flight");
+
+  property p_received_within_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) lasts <= outstanding_r;
+  endproperty
+  a_received_within_issued :
+  assert property (p_received_within_issued)
+  else $error("psb_resume_check more codewords received than issued");
+
+  // data shows up only on the decoder whose turn it is
+  property p_rotation;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_msg_valid & ~(DECODERS'(1) << decoder_r)) == '0;
+  endproperty
+  a_rotation :
+  assert property (p_rotation)
+  else $error("psb_resume_check message beat on a decoder out of turn");
+
+  property p_beats_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> active_r;
+  endproperty
+  a_beats_expected :
+  assert property (p_beats_expected)
+  else $error("psb_resume_check message beat with no read in flight");
+
+  // codeword ends fall where the page format puts them
+  property p_last_placed;
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> i_msg_last[decoder_r] == (full_r &&
+        !beat_r[PAGE_BEAT_W-1] ? (beat_r[6:0] == 7'(CHUNK_BEATS - 1)) :
+        (beat_r[3:0] == 4'(TRAILER_MSG_BEATS - 1)));
+  endproperty
+  a_last_placed :
+  assert property (p_last_placed)
+  else $error("psb_resume_check codeword end at beat %0d", beat_r);
+
+  property p_outstanding_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= CHUNKS + 1;
+  endproperty
+  a_outstanding_bound :
+  assert property (p_outstanding_bound)
+  else $error("psb_resume_check outstanding codewords above one page");
+`endif
+
+endmodule
