@@ -236,11 +236,9 @@ module psb_seq
       MODE_RESUME: begin
         if (i_resume_done) begin
           mode_nxt = MODE_IDLE;
-          events_nxt[EV_RESUME_DONE] = 1'b1;
         end else if (i_fault && !stopped_r) begin
-          stopped_nxt                   = 1'b1;
-          resume_stop_nxt               = 1'b1;
-          events_nxt[EV_RESUME_STOPPED] = 1'b1;
+          stopped_nxt     = 1'b1;
+          resume_stop_nxt = 1'b1;
         end
       end
 
