@@ -1,0 +1,170 @@
+Mutation check
+==============
+
+We check the tests by breaking the RTL on purpose. A mutant is a one-line
+fault, such as ``&&`` turned into ``||``, placed in a copy of ``rtl/`` and run
+against the test that should notice it. A test that fails has killed the
+mutant. A mutant that passes shows a hole in the tests, unless the change does
+not alter behaviour at all.
+
+The table
+---------
+
+The mutants are listed in ``dv/mutants/mutants.tsv``, one row each. Every row
+is a deliberate test bug and is applied only to a copy, never to the design.
+
+=========== ============================================================
+Column      Content
+=========== ============================================================
+``id``      row name (``m01`` and so on), also the row's build folder
+``unit``    the unit the file belongs to
+``file``    RTL file under ``rtl/``
+``line``    line number at the time of the draw
+``kind``    ``control`` or ``data``, by the rule below
+``old``     the line as drawn, without its indent
+``new``     the same line with the fault
+``test``    make target that should catch the fault
+=========== ============================================================
+
+The 30 rows were drawn once by ``scripts/mutants.py draw`` with seed 2026.
+The script lists every candidate line and shuffles the list with ``shuf``,
+whose random source is a file of bytes hashed from the seed, so the draw can
+be repeated. Walking the shuffled list, it keeps the first 15 control lines
+and the first 15 data lines. Rows are never redrawn. A row leaves the table
+only if it does not build or its line is gone. New rows come from
+``draw --add`` with a seed not used before, on lines not yet in the table.
+
+The test of a row is chosen by unit. The bchenc, bchdec and wcq rows use the
+unit's own testbench. Every other unit uses the top-level test that exercises
+it most: ``top-fence_latency`` for pwrmon, ``top-fence_cases`` for fence,
+``top-dram_error`` for rdma, ``top-resume_damage`` for resume,
+``top-smoke_dump`` for regs and ``top-all_classes`` for seq, fq and ckpt.
+
+Candidate lines
+---------------
+
+Lines are taken from the unit files ``rtl/psb_<unit>*.sv`` (including
+``psb_bch_enc.sv`` for bchenc). Packages, the wrappers (``psb_sync``,
+``psb_ram_*``, ``psb_fifo``) and the tops are left out. So are comments,
+declarations, lines inside ``ifndef SYNTHESIS`` blocks, and lines on which no
+operator applies.
+
+A line is control when it belongs to an ``if``, ``case`` or loop condition or
+a case item label, or when it assigns (or connects a port to) a name
+containing ``state``, ``phase``, ``mode``, ``valid``, ``ready``, ``busy``,
+``done``, ``count``, ``cnt`` or ``ptr``. Every other line is data. For
+example ``assign o_win_ready = ...`` is control and ``fill_r <= fill_r +
+1'b1`` is data.
+
+Operators
+---------
+
+The fault on a drawn line is chosen, from the seed, among the operators that
+apply to it:
+
+* ``==`` to ``!=`` and ``!=`` to ``==``
+* ``&&`` to ``||`` and ``||`` to ``&&``
+* ``<`` to ``<=``, ``>`` to ``>=`` and ``>=`` to ``>``
+* ``+`` to ``-``
+* ``1'b1`` to ``1'b0`` and ``1'b0`` to ``1'b1``
+* a leading ``!`` or ``~`` removed
+* a sized decimal or hex constant plus one (``4'd2`` to ``4'd3``)
+* ``|`` to ``&``, ``&`` to ``|`` and ``^`` to ``|``
+
+Note that ``<=`` is never changed, because it is usually the non-blocking
+assignment. Part selects (``+:``) and the reduction operators ``~&``, ``~|``
+and ``~^`` are left alone, and a constant is not raised past its width.
+
+Running a row
+-------------
+
+``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which holds
+the units whose own tests pass today. ``make mutants-all`` runs every row.
+``MUTANT_JOBS`` (3) rows run at once, and each row has a wall-clock limit of
+``MUTANT_TIMEOUT`` (600 s).
+
+At the start of a run the script copies the repository, without ``build/``,
+into ``build/mutants/source``, so that edits made during the run cannot mix
+two versions of the RTL or testbench. Every row gets its own copy of that
+snapshot in ``build/mutants/<id>/``. The script checks that the line still
+holds the old text (if the file has shifted, the one other line holding it
+is used), writes the new text and runs
+``make -C build/mutants/<id> RTL=<copy> BUILD=build/mutants/<id> <test>``.
+The make runs inside the copy because some fragments name ``rtl/`` directly.
+The BCH vectors of the normal build are linked in, so galois runs once.
+Before any row, every test is run once on an unmodified copy, and rows whose
+test fails there are reported as not run.
+
+A row is judged from the make result and its log:
+
+=============== ============================================================
+Result          Meaning
+=============== ============================================================
+killed          the test printed its FAIL line (an assertion and the cycle
+                watchdog count)
+survived        the test passed with the fault in place
+build error     the compiler stopped, which is not a kill
+time-out        the wall-clock limit ran out, which is not a kill
+line gone       the old text is on no line, or on more than one
+not run         the test fails on the unmodified design
+=============== ============================================================
+
+Results go to ``build/mutants/results.tsv`` and a summary line. The target
+passes only when every row it ran was killed. A survivor needs a new test or
+a proof of equivalence with eqy or mcy, and at most two may be waived, each
+with its reason.
+
+Results
+-------
+
+The table below is from ``make mutants-all`` on the design as drawn. The rows
+of regs, bchenc, bchdec and wcq ran, and ``make mutants`` runs them in CI. The
+other rows were not run, because their test fails on the unmodified design
+(``top-all_classes``, ``top-dram_error`` and ``top-fence_cases``) or does not
+exist yet (``top-resume_damage``). The pwrmon unit drew no row.
+
+===== ======= ======================== ===== ======== ==================== =========
+Row   Unit    File                     Line  Kind     Test                 Result
+===== ======= ======================== ===== ======== ==================== =========
+m01   wcq     psb_wcq.sv               194   control  test-wcq             killed
+m02   resume  psb_resume_scan.sv       464   data     top-resume_damage    not run
+m03   resume  psb_resume_scan.sv       591   data     top-resume_damage    not run
+m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       not run
+m05   fence   psb_fence.sv             169   data     top-fence_cases      not run
+m06   fq      psb_fq_place.sv          588   control  top-all_classes      not run
+m07   fq      psb_fq_die.sv            88    data     top-all_classes      not run
+m08   ckpt    psb_ckpt_journal.sv      253   data     top-all_classes      not run
+m09   fq      psb_fq_read.sv           186   control  top-all_classes      not run
+m10   fq      psb_fq_pool.sv           184   data     top-all_classes      not run
+m11   fq      psb_fq_read.sv           120   data     top-all_classes      not run
+m12   rdma    psb_rdma.sv              304   data     top-dram_error       not run
+m13   regs    psb_regs_cfg.sv          289   data     top-smoke_dump       survived
+m14   resume  psb_resume_table.sv      316   data     top-resume_damage    not run
+m15   rdma    psb_rdma.sv              168   control  top-dram_error       not run
+m16   fq      psb_fq.sv                333   control  top-all_classes      not run
+m17   ckpt    psb_ckpt.sv              625   control  top-all_classes      not run
+m18   rdma    psb_rdma.sv              291   data     top-dram_error       not run
+m19   resume  psb_resume_table.sv      133   control  top-resume_damage    not run
+m20   ckpt    psb_ckpt_seal.sv         203   data     top-all_classes      not run
+m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
+m22   wcq     psb_wcq.sv               253   data     test-wcq             killed
+m23   seq     psb_seq.sv               239   control  top-all_classes      not run
+m24   fq      psb_fq_place.sv          324   control  top-all_classes      not run
+m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
+m26   regs    psb_regs.sv              386   control  top-smoke_dump       killed
+m27   seq     psb_seq.sv               554   control  top-all_classes      not run
+m28   ckpt    psb_ckpt.sv              519   control  top-all_classes      not run
+m29   regs    psb_regs_event.sv        90    control  top-smoke_dump       killed
+m30   resume  psb_resume_scan.sv       477   control  top-resume_damage    not run
+===== ======= ======================== ===== ======== ==================== =========
+
+The wcq rows fail the init sweep checks, the bchdec row stalls the decoder
+until the testbench reports missing codewords, and the bchenc row trips the
+skid buffer assertion. In regs, m26 leaves a command busy and m29 holds the
+event block in reset, which trips its interrupt assertion.
+
+Row m13 survives. It turns the pages-per-block range check into
+``(i_wdata == '0) && (i_wdata > ...)``, which is never true, so a write of 0
+or of more than the largest block would be taken. The change is not
+equivalent. A test that writes 0 and the maximum plus one to
+``PAGES_PER_BLOCK`` and expects PSLVERR with the old value kept will kill it.

@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants in dv/mutants/mutants.tsv."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import random
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+HEADER = """\
+# Deliberate test bugs. Each row is one fault applied only to a copy of rtl/
+# under the mutants build folder, never to the design. Rows are never redrawn.
+# A row leaves only when it does not build or its line is gone, and later
+# draws only add rows.
+"""
+
+# The test that should catch each unit's rows: its own testbench where it has
+# one, otherwise the top-level test that exercises it.
+UNIT_TESTS = {
+    "pwrmon": "top-fence_latency",
+    "seq": "top-all_classes",
+    "fence": "top-fence_cases",
+    "wcq": "test-wcq",
+    "rdma": "top-dram_error",
+    "bchenc": "test-bchenc",
+    "fq": "top-all_classes",
+    "ckpt": "top-all_classes",
+    "bchdec": "test-bchdec",
+    "resume": "top-resume_damage",
+    "regs": "top-smoke_dump",
+}
+ALIASES = {"bch_enc": "bchenc"}
+
+# Operators in a fixed order, each a pattern on the code and its replacement.
+# A lone < is a comparison, and <= is left alone because it is usually the
+# non-blocking assignment.
+OPERATORS = [
+    ("== to !=", r"(?<![=!<>])==(?!=)", lambda m: "!="),
+    ("!= to ==", r"(?<![=!])!=(?!=)", lambda m: "=="),
+    ("&& to ||", r"&&", lambda m: "||"),
+    ("|| to &&", r"\|\|", lambda m: "&&"),
+    ("< to <=", r"(?<![<])<(?![<=])", lambda m: "<="),
+    ("> to >=", r"(?<![-=>|])>(?![>=])", lambda m: ">="),
+    (">= to >", r"(?<![>])>=", lambda m: ">"),
+    ("+ to -", r"(?<![+])\+(?![+:=])", lambda m: "-"),
+    ("1'b1 to 1'b0", r"(?<![\w'])1'b1(?!\w)", lambda m: "1'b0"),
+    ("1'b0 to 1'b1", r"(?<![\w'])1'b0(?!\w)", lambda m: "1'b1"),
+    ("! removed", r"!(?!=)", lambda m: ""),
+    ("~ removed", r"(?<!\^)~(?![&|^])", lambda m: ""),
+    ("constant +1", r"(?<![\w'])(\d+)'([dh])([0-9a-fA-F_]+)(?!\w)", None),
+    ("| to &", r"(?<!\|)\|(?![|=-])", lambda m: "&"),
+    ("& to |", r"(?<![&~])&(?!&)", lambda m: "|"),
+    ("^ to |", r"(?<![~])\^(?!~)", lambda m: "|"),
+]
+
+# Control: a line of an if, case or loop condition, a case item label, or an
+# assignment or port connection to a name holding one of these words. Data:
+# every other line. Declarations are not candidates.
+CONTROL_WORDS = re.compile(
+    r"state|phase|mode|valid|ready|busy|done|count|cnt|ptr", re.I)
+CONDITION = re.compile(
+    r"^(end\s+)?(else\s+)?(if|(unique0?\s+|priority\s+)?case[zx]?|while|for)\b")
+DECLARATION = re.compile(
+    r"^(input|output|inout|logic|wire|reg|bit|int|integer|localparam|parameter|"
+    r"typedef|import|module|genvar|function|task|package|endmodule)\b")
+
+
+def plus_one(match):
+    width, base, digits = int(match[1]), match[2], match[3].replace("_", "")
+    if base == "d" and not digits.isdigit():
+        return None
+    value = int(digits, 10 if base == "d" else 16) + 1
+    if value >= 1 << width:
+        return None
+    return f"{width}'{base}{value:{'d' if base == 'd' else 'x'}}"
+
+
+def unit_of(path):
+    name = path.stem[len("psb_"):]
+    for alias, unit in ALIASES.items():
+        if name == alias or name.startswith(alias + "_"):
+            return unit
+    for unit in UNIT_TESTS:
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return None
+
+
+def mask(text, in_block):
+    """Blank out comments and strings, keeping column positions."""
+    out = []
+    i = 0
+    while i < len(text):
+        if in_block:
+            end = text.find("*/", i)
+            stop = len(text) if end < 0 else end + 2
+            out.append(" " * (stop - i))
+            in_block = end < 0
+            i = stop
+        elif text.startswith("//", i):
+            out.append(" " * (len(text) - i))
+            break
+        elif text.startswith("/*", i):
+            in_block = True
+        elif text[i] == '"':
+            end = text.find('"', i + 1)
+            stop = len(text) if end < 0 else end + 1
+            out.append(" " * (stop - i))
+            i = stop
+        else:
+            out.append(text[i])
+            i += 1
+    return "".join(out), in_block
+
+
+def top_level_colon(code):
+    depth = 0
+    for i, char in enumerate(code):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif char == ":" and depth == 0 and code[i + 1:i + 2] != ":":
+            return i
+    return -1
+
+
+def faults(code):
+    found = []
+    for name, pattern, replace in OPERATORS:
+        for match in re.finditer(pattern, code):
+            new = plus_one(match) if replace is None else replace(match)
+            if new is not None:
+                found.append((name, match.start(), match.end(), new))
+    return found
+
+
+def candidates(rtl):
+    """Yield (unit, file, line, kind, text, faults) for every mutable line."""
+    for path in sorted(rtl.glob("psb_*.sv")):
+        unit = unit_of(path)
+        source = path.read_text().splitlines()
+        if unit is None or any(re.match(r"\s*package\b", s) for s in source):
+            continue
+        in_block, skip, stack = False, False, []
+        depth, case_depth, previous, head = 0, 0, "", ""
+        for number, text in enumerate(source, 1):
+            code, in_block = mask(text, in_block)
+            stripped = code.strip()
+
+            # conditional compilation
+            directive = re.match(r"`(ifndef|ifdef|else|elsif|endif)\b\s*(\w*)", stripped)
+            if directive:
+                word = directive[1]
+                if word in ("ifdef", "ifndef"):
+                    stack.append(skip)
+                    skip = skip or (word == "ifndef" and directive[2] == "SYNTHESIS")
+                elif word in ("else", "elsif") and stack:
+                    skip = stack[-1]
+                elif word == "endif" and stack:
+                    skip = stack.pop()
+                continue
+            if not stripped:
+                continue
+
+            # statement context
+            continued = depth > 0 or re.search(r"[=?&|^+\-*~!<>({,]$", previous)
+            if not continued or stripped.startswith("."):
+                head = stripped
+            depth += sum(stripped.count(c) for c in "([{") - sum(stripped.count(c) for c in ")]}")
+            case_depth += len(re.findall(r"\bcase[zx]?\b", stripped))
+            case_depth -= len(re.findall(r"\bendcase\b", stripped))
+            previous = stripped
+            if skip or DECLARATION.match(head):
+                continue
+
+            found = faults(code)
+            if not found:
+                continue
+            # a case item label, alone or ahead of its statement
+            statement = head
+            colon = top_level_colon(head)
+            if case_depth > 0 and colon > 0 and not re.search(r"[?=]", head[:colon]):
+                statement = head[colon + 1:].strip()
+            target = re.match(r"(assign\s+)?([\w.\[\]\s:+\-]+?)\s*<?=(?!=)", statement) \
+                or re.match(r"()\.(\w+)\s*\(", statement)
+            control = bool(CONDITION.match(head)) or statement in ("", "begin") \
+                or bool(CONDITION.match(statement)) \
+                or bool(target and CONTROL_WORDS.search(target[2]))
+            yield (unit, path.name, number, "control" if control else "data",
+                   text, found)
+
+
+def random_source(seed, path):
+    """Fixed bytes for shuf, so the same seed gives the same draw."""
+    with open(path, "wb") as out:
+        for block in range(1 << 15):
+            out.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line and not line.startswith("#")]
+    if rows and rows[0] == COLUMNS:
+        rows = rows[1:]
+    return [dict(zip(COLUMNS, row)) for row in rows]
+
+
+def draw(args):
+    rows = read_table()
+    notes = TABLE.read_text().splitlines() if TABLE.exists() else []
+    if rows and not args.add:
+        raise SystemExit(f"{TABLE.name} already holds {len(rows)} rows and rows are "
+                         "never redrawn (--add with a new seed adds rows)")
+    if f"# draw seed {args.seed}" in {line.split(",")[0] for line in notes}:
+        raise SystemExit(f"seed {args.seed} was drawn before")
+
+    # one shuffle of every candidate line not already in the table
+    used = {(row["file"], int(row["line"])) for row in rows}
+    pool = {f"{c[1]}:{c[2]}": c for c in candidates(ROOT / "rtl")
+            if (c[1], c[2]) not in used}
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    source = build / f"random_{args.seed}.bin"
+    random_source(args.seed, source)
+    order = subprocess.run(["shuf", f"--random-source={source}"],
+                           input="\n".join(sorted(pool)) + "\n", text=True,
+                           capture_output=True, check=True).stdout.split()
+
+    # the first control lines and the first data lines, half each
+    taken = {"control": 0, "data": 0}
+    chosen = []
+    for key in order:
+        kind = pool[key][3]
+        if taken[kind] < args.count // 2:
+            taken[kind] += 1
+            chosen.append(pool[key])
+    if len(chosen) < args.count:
+        raise SystemExit(f"only {len(chosen)} lines fit the draw")
+
+    # one fault per line, from the operators that apply
+    lines = [f"# draw seed {args.seed}, {args.count} rows"]
+    if not notes:
+        lines = [HEADER.rstrip("\n")] + lines + ["\t".join(COLUMNS)]
+    names = [operator[0] for operator in OPERATORS]
+    start = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for number, (unit, name, line, kind, text, found) in enumerate(chosen, start):
+        pick = random.Random(f"{args.seed}:{name}:{line}")
+        operator = pick.choice(sorted({f[0] for f in found}, key=names.index))
+        _, begin, end, new = pick.choice([f for f in found if f[0] == operator])
+        mutated = text[:begin] + new + text[end:]
+        lines.append("\t".join([f"m{number:02d}", unit, name, str(line), kind,
+                                text.strip(), mutated.strip(), UNIT_TESTS[unit]]))
+    with open(TABLE, "a") as out:
+        out.write("\n".join(lines) + "\n")
+    print(f"drew {len(chosen)} rows into {TABLE.name}")
+
+
+def shadow(folder, source, links):
+    """A private copy of the repository for one run."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(source, folder, symlinks=True)
+
+    # build products that do not depend on the RTL
+    for link in links:
+        name, target = link.split("=", 1)
+        (folder / name).parent.mkdir(parents=True, exist_ok=True)
+        (folder / name).symlink_to(Path(target).resolve())
+
+
+def make(folder, test, timeout):
+    # Run make inside the copy as well as passing RTL, because some fragments
+    # name rtl/ directly and would otherwise build the clean design.
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    command = ["make", "-C", str(folder), f"RTL={folder / 'rtl'}",
+               f"BUILD={folder}", test]
+    start = time.time()
+    with open(folder / "make.log", "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        child = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                 env=env, start_new_session=True)
+        try:
+            status = child.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(child.pid, signal.SIGTERM)
+            try:
+                child.wait(timeout=20)
+            except subprocess.TimeoutExpired:
+                os.killpg(child.pid, signal.SIGKILL)
+                child.wait()
+            return "time-out", time.time() - start
+    # Some fragments print their FAIL line for a failed build too, so the
+    # compiler's own messages decide first.
+    log = (folder / "make.log").read_text()
+    seconds = time.time() - start
+    if status == 0:
+        return "survived", seconds
+    if re.search(r"%Error: (Exiting due to|Command Failed)|^\S+:\d+:\d+: error:|build failed", log, re.M):
+        return "build error", seconds
+    return ("killed" if re.search(r"^\S+: FAIL", log, re.M) else "build error"), seconds
+
+
+def run_row(row, build, timeout, links):
+    folder = build / row["id"]
+    shadow(folder, build / "source", links)
+    path = folder / "rtl" / row["file"]
+    if not path.exists():
+        return "line gone", 0.0, "file gone"
+    source = path.read_text().splitlines(keepends=True)
+    hits = [n for n, text in enumerate(source, 1) if text.strip() == row["old"]]
+    line = int(row["line"])
+    if line not in hits:
+        if len(hits) != 1:
+            return "line gone", 0.0, f"old text found on {len(hits)} lines"
+        line = hits[0]
+    text = source[line - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    source[line - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(source))
+    result, seconds = make(folder, row["test"], timeout)
+    note = "" if line == int(row["line"]) else f"line now {line}"
+    return result, seconds, note
+
+
+def run(args):
+    rows = [row for row in read_table()
+            if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        raise SystemExit("no rows selected")
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+
+    # One snapshot of the repository serves every run, so that edits made
+    # while the rows run cannot mix two versions of the RTL or testbench.
+    skip = {".git", "build"}
+    if build.resolve().is_relative_to(ROOT):
+        skip.add(build.resolve().relative_to(ROOT).parts[0])
+    if (build / "source").exists():
+        shutil.rmtree(build / "source")
+    shutil.copytree(ROOT, build / "source", symlinks=True,
+                    ignore=lambda folder, names: skip & set(names) if Path(folder) == ROOT else [])
+
+    # the clean design must pass every test first
+    def clean(test):
+        shadow(build / f"base_{test}", build / "source", args.link)
+        return make(build / f"base_{test}", test, args.timeout)[0] == "survived"
+
+    tests = sorted({row["test"] for row in rows})
+    baseline = dict(zip(tests, pool.map(clean, tests)))
+    for test, passed in baseline.items():
+        print(f"baseline {test}: {'PASS' if passed else 'FAIL'}")
+
+    futures = {}
+    for row in rows:
+        if baseline[row["test"]]:
+            futures[row["id"]] = pool.submit(run_row, row, build, args.timeout, args.link)
+    results = []
+    for row in rows:
+        if row["id"] in futures:
+            result, seconds, note = futures[row["id"]].result()
+        else:
+            result, seconds, note = "not run", 0.0, "test fails on the clean design"
+        results.append(row | {"result": result, "seconds": f"{seconds:.0f}", "note": note})
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {result}")
+
+    # rows not run this time keep their last result
+    fields = ["id", "unit", "file", "line", "kind", "test", "result", "seconds", "note"]
+    table = build / "results.tsv"
+    kept = {}
+    if table.exists():
+        for line in table.read_text().splitlines()[1:]:
+            kept[line.split("\t")[0]] = line
+    kept.update({r["id"]: "\t".join(r[f] for f in fields) for r in results})
+    table.write_text("\n".join(["\t".join(fields)] + [kept[k] for k in sorted(kept)]) + "\n")
+    counts = {name: sum(r["result"] == name for r in results)
+              for name in ("killed", "survived", "build error", "time-out", "line gone", "not run")}
+    print("mutants: " + ", ".join(f"{n} {name}" for name, n in counts.items()))
+    print(f"mutants: {'PASS' if counts['killed'] == len(results) else 'FAIL'}")
+    return 0 if counts["killed"] == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build") + "/mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--seed", type=int, default=2026)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--add", action="store_true")
+    running = commands.add_parser("run")
+    running.add_argument("--units", nargs="*", default=[])
+    running.add_argument("--ids", nargs="*", default=[])
+    running.add_argument("-j", "--jobs", type=int, default=3)
+    running.add_argument("--timeout", type=int, default=600)
+    running.add_argument("--link", nargs="*", default=[],
+                         help="path=target, linked into every row's build folder")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
