@@ -31,15 +31,25 @@ module psb_ram_1r1w #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
+  // The owners' enables come from synchronously reset flops, which hold
+  // random values until the first clock edge of reset, so the checks start
+  // after that edge.
+  bit sva_armed;
+  initial begin
+    sva_armed = 1'b0;
+    @(posedge i_clk);
+    sva_armed = 1'b1;
+  end
+
   property p_waddr_in_range;
-    @(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH);
+    @(posedge i_clk) disable iff (!sva_armed) i_we |-> (32'(i_waddr) < DEPTH);
   endproperty
   a_waddr_in_range :
   assert property (p_waddr_in_range)
   else $error("psb_ram_1r1w write address out of range");
 
   property p_raddr_in_range;
-    @(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH);
+    @(posedge i_clk) disable iff (!sva_armed) i_re |-> (32'(i_raddr) < DEPTH);
   endproperty
   a_raddr_in_range :
   assert property (p_raddr_in_range)

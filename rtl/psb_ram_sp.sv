@@ -30,8 +30,18 @@ module psb_ram_sp #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
+  // The owners' enables come from synchronously reset flops, which hold
+  // random values until the first clock edge of reset, so the checks start
+  // after that edge.
+  bit sva_armed;
+  initial begin
+    sva_armed = 1'b0;
+    @(posedge i_clk);
+    sva_armed = 1'b1;
+  end
+
   property p_addr_in_range;
-    @(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!sva_armed) i_en |-> (32'(i_addr) < DEPTH);
   endproperty
   a_addr_in_range :
   assert property (p_addr_in_range)
