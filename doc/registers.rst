@@ -127,8 +127,10 @@ Offset   Name                      Access Reset      Contents
 0x054    ``DUMP_SKIPPED``          RO     0x00000000 [13:0] entries skipped
 0x058    ``DUMP_POISONED``         RO     0x00000000 [13:0] entries poisoned
 0x05C    ``DUMP_PAGES``            RO     0x00000000 [12:0] pages issued before the seal (N)
-0x060    ``RESUME_STATUS``         RO     0x00000000 resume engine status word, fields in
-                                                     the resume section
+0x060    ``RESUME_STATUS``         RO     0x00000000 [1:0] result (0 never run or running,
+                                                     1 valid dump, 2 no valid dump,
+                                                     3 stopped), [2] fell back,
+                                                     [3] busy, [7:4] seal copies tried
 0x064    ``RESUME_GENERATION``     RO     0x00000000 [31:0] chosen generation
 0x068    ``RESUME_PAGES``          RO     0x00000000 [12:0] N + 1 of the chosen generation
 0x080    ``RESUME_COUNTER0``       RO     0x00000000 [15:0] erased pages
