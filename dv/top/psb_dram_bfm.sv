@@ -1,0 +1,137 @@
+// DRAM model: AXI4 read slave with random latency, ID interleaving and error injection
+module psb_dram_bfm
+  import psb_pkg::*;
+  import psb_model_pkg::*;
+  import psb_tb_pkg::*;
+#(
+    parameter int DATA_W = 128,
+    parameter int LANES  = 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    input  logic [  AXI_ID_W-1:0] i_arid,
+    input  logic [AXI_ADDR_W-1:0] i_araddr,
+    input  logic [ AXI_LEN_W-1:0] i_arlen,
+    input  logic [           2:0] i_arsize,
+    input  logic [           1:0] i_arburst,
+    output logic                  o_rvalid,
+    input  logic                  i_rready,
+    output logic [  AXI_ID_W-1:0] o_rid,
+    output logic [    DATA_W-1:0] o_rdata,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast
+);
+
+  localparam int BYTES = DATA_W / 8;
+  localparam int BEATS = BURST_BYTES / BYTES;
+
+  typedef struct {
+    bit [39:0] addr;
+    longint    ready_at;
+    int        beat;
+  } burst_t;
+
+  burst_t bursts[1<<AXI_ID_W][$];
+  int outstanding;
+  int current_id;
+  int presented_id;
+
+  function automatic logic [DATA_W-1:0] beat_data(bit [39:0] addr);
+    logic [DATA_W-1:0] data;
+    for (int word = 0; word < BYTES / 8; word++) begin
+      data[64*word+:64] = psb_model::dram_word(dram_seed, addr + 40'(8 * word));
+    end
+    return data;
+  endfunction
+
+  function automatic int pick_id();
+    int ready[$];
+    if (!dram_interleave && current_id >= 0) return current_id;
+    for (int id = 0; id < (1 << AXI_ID_W); id++) begin
+      if (bursts[id].size() != 0 && cycle >= bursts[id][0].ready_at) ready.push_back(id);
+    end
+    if (ready.size() == 0) return -1;
+    return ready[$urandom_range(ready.size()-1, 0)];
+  endfunction
+
+  initial begin
+    o_arready = 0;
+    o_rvalid = 0;
+    o_rid = '0;
+    o_rdata = '0;
+    o_rresp = '0;
+    o_rlast = 0;
+    current_id = -1;
+    presented_id = -1;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (bursts[id]) bursts[id].delete();
+      outstanding  = 0;
+      current_id   = -1;
+      presented_id = -1;
+      o_arready <= 0;
+      o_rvalid  <= 0;
+      o_rlast   <= 0;
+    end else begin
+      // read data
+      if (o_rvalid && i_rready) begin
+        bursts[presented_id][0].beat++;
+        current_id = presented_id;
+        if (bursts[presented_id][0].beat == BEATS) begin
+          void'(bursts[presented_id].pop_front());
+          outstanding--;
+          dram_bursts++;
+          current_id = -1;
+        end
+        presented_id = -1;
+      end
+
+      // read addresses
+      if (i_arvalid && o_arready) begin
+        if (i_arlen != AXI_LEN_W'(BEATS - 1) || i_arsize != 3'($clog2(
+                BYTES
+            )) || i_arburst != 2'b01 || i_araddr[9:0] != 0 || i_arid >= LANES)
+          tb_error($sformatf(
+                   "bad read burst: id %0d addr %h len %0d size %0d burst %0d",
+                   i_arid,
+                   i_araddr,
+                   i_arlen,
+                   i_arsize,
+                   i_arburst
+                   ));
+        bursts[i_arid].push_back(
+            '{i_araddr, longint'(cycle) + $urandom_range(dram_latency_max, dram_latency_min), 0});
+        outstanding++;
+        if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
+        if (outstanding > MAX_READS) tb_error($sformatf("%0d reads outstanding", outstanding));
+      end
+
+      o_arready <= urand_pct() >= dram_ar_idle_pct;
+      if (o_rvalid && !i_rready) begin
+        // hold the beat
+      end else begin
+        int id;
+        id = (urand_pct() >= dram_r_idle_pct) ? pick_id() : -1;
+        if (id >= 0 && cycle < bursts[id][0].ready_at) id = -1;
+        if (id >= 0) begin
+          bit [39:0] addr;
+          addr = bursts[id][0].addr + 40'(bursts[id][0].beat * BYTES);
+          presented_id = id;
+          o_rvalid <= 1;
+          o_rid <= AXI_ID_W'(id);
+          o_rdata <= beat_data(addr);
+          o_rresp <= psb_model::dram_error(dram_errors, addr, addr + BYTES - 1) ? 2'b10 : 2'b00;
+          o_rlast <= bursts[id][0].beat == BEATS - 1;
+        end else begin
+          o_rvalid <= 0;
+          o_rlast  <= 0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+// PMIC model: asynchronous power-good lines and the hold-up voltage sample stream
+module psb_pmic_bfm
+  import psb_pkg::*;
+  import psb_tb_pkg::*;
+#(
+    parameter realtime PERIOD = 4ns
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    output logic [PG_LINES-1:0] o_pwr_good,
+    output logic                o_vs_valid,
+    output logic [        11:0] o_vs_data
+);
+
+  // Voltage stream: one sample every vs_period cycles, a level plus a slope
+  // per sample, and an optional gap
+  bit vs_enable;
+  int vs_period = 16;
+  int vs_level = 3000;
+  int vs_slope;
+  int vs_floor;
+  int vs_gap;
+  int vs_count;
+  longint unsigned vs_samples;
+
+  // First rising edge at which the synchronizer sees the last line change
+  longint unsigned last_t0;
+
+  initial begin
+    o_pwr_good = '0;
+    o_vs_valid = 0;
+    o_vs_data  = '0;
+  end
+
+  // Change the lines at a point inside a cycle, away from the clock edge
+  task automatic set_lines(logic [PG_LINES-1:0] value, real phase = 0.37);
+    @(posedge i_clk);
+    last_t0 = cycle + 1;
+    #(PERIOD * phase);
+    o_pwr_good = value;
+    if (&value) power_restored = 1;
+  endtask
+
+  task automatic power_up(real phase = 0.37);
+    set_lines('1, phase);
+  endtask
+
+  task automatic power_fail(logic [PG_LINES-1:0] lines = 2'b01, real phase = 0.37);
+    set_lines(o_pwr_good & ~lines, phase);
+  endtask
+
+  // One low pulse of a real number of cycles
+  task automatic glitch(logic [PG_LINES-1:0] lines, real low_cycles, real phase = 0.37);
+    logic [PG_LINES-1:0] held;
+    @(posedge i_clk);
+    #(PERIOD * phase);
+    held = o_pwr_good;
+    o_pwr_good = held & ~lines;
+    #(PERIOD * low_cycles);
+    o_pwr_good = held;
+    if (&held) power_restored = 1;
+  endtask
+
+  // Random low pulses, each shorter than max_low cycles, with high gaps
+  task automatic glitch_train(int pulses, real max_low, real min_gap, real max_gap);
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      real low;
+      real gap;
+      logic [PG_LINES-1:0] lines;
+      low   = max_low * ($urandom_range(1000, 1) / 1001.0);
+      gap   = min_gap + (max_gap - min_gap) * ($urandom_range(1000, 0) / 1000.0);
+      lines = PG_LINES'($urandom_range(3, 1));
+      #(PERIOD * ($urandom_range(997, 3) / 1000.0));
+      o_pwr_good = o_pwr_good & ~lines;
+      #(PERIOD * low);
+      o_pwr_good = '1;
+      power_restored = 1;
+      #(PERIOD * gap);
+    end
+  endtask
+
+  task automatic voltage(int level, int slope = 0, int floor = 0, int period = 16);
+    vs_level  = level;
+    vs_slope  = slope;
+    vs_floor  = floor;
+    vs_period = period;
+    vs_enable = 1;
+  endtask
+
+  task automatic voltage_gap(int cycles);
+    vs_gap = cycles;
+  endtask
+
+  always @(posedge i_clk) begin
+    o_vs_valid <= 0;
+    if (vs_enable) begin
+      if (vs_gap > 0) begin
+        vs_gap--;
+      end else if (++vs_count >= vs_period) begin
+        vs_count = 0;
+        o_vs_valid <= 1;
+        o_vs_data  <= 12'(vs_level);
+        vs_samples++;
+        vs_level = vs_level + vs_slope;
+        if (vs_level < vs_floor) vs_level = vs_floor;
+        if (vs_level > 4095) vs_level = 4095;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,370 @@
+// Resume tests, included in tb_psb_top
+
+scan_block_t scan[$];
+
+function automatic resume_cfg_t resume_config();
+  return
+  '{
+      pages_per_block: pages_per_block,
+      gen_min: cfg.gen_min,
+      gen_max: cfg.gen_max,
+      max_pages: BUILD_MAX_PAGES
+  }
+  ;
+endfunction
+
+// Pool blocks in pool order, die by die, then the reserve blocks
+function automatic void pool_scan(ref scan_block_t list[$]);
+  for (int chan = 0; chan < CHANNELS; chan++) begin
+    for (int die = 0; die < MAX_DIES; die++) begin
+      for (int k = 0; k < pool_blocks; k++) list.push_back('{chan, die, pool_first_block + k});
+    end
+  end
+  list.push_back('{0, 1, 900});
+  list.push_back('{1, 2, 901});
+endfunction
+
+task automatic load_scan(scan_block_t list[$]);
+  foreach (list[index]) begin
+    u_apb.write(SCAN_BASE + 16'(4 * index),
+                (list[index].chan << 16) | (list[index].die << 12) | list[index].block);
+  end
+  u_apb.write(REG_SCAN_COUNT, list.size());
+  u_apb.write(REG_PAGES_PER_BLOCK, pages_per_block);
+  u_apb.write(REG_GEN_MIN, cfg.gen_min);
+  u_apb.write(REG_GEN_MAX, cfg.gen_max);
+endtask
+
+// Power back, reset, and everything RESUME needs
+task automatic restart_for_resume(scan_block_t list[$]);
+  u_pmic.power_up();
+  reset_block();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  wait_sweep();
+  load_scan(list);
+  u_apb.write(REG_IRQ_ENABLE, 32'h0008_0000);
+endtask
+
+task automatic start_resume();
+  bit [31:0] value;
+  u_apb.write(REG_CMD, CMD_RESUME);
+  do begin
+    u_apb.read(REG_CMD_STATUS, value);
+  end while (value[31]);
+  if (value[2:0] != 0) tb_error($sformatf("RESUME answered %0d", value[2:0]));
+endtask
+
+task automatic wait_resume_end(int limit);
+  wait_status(32'hF | STATUS_RESUME_BUSY, 32'h0, limit);
+endtask
+
+task automatic check_resume(model_resume expected);
+  bit [31:0] value;
+  u_apb.read(REG_RESUME_STATUS, value);
+  $display("[%0d] resume: status word %h, model result %0d, generation %0d, %0d pages", cycle,
+           value, expected.result, expected.generation, expected.pages);
+  u_apb.expect_read(REG_RESUME_PAGES, expected.result == 1 ? expected.pages : 0);
+  if (expected.result == 1) u_apb.expect_read(REG_RESUME_GENERATION, expected.generation);
+  for (int counter = 0; counter < 8; counter++) begin
+    u_apb.read(REG_RESUME_COUNTER0 + 16'(4 * counter), value);
+    if (value != expected.counter[counter])
+      tb_error($sformatf(
+               "resume counter %0d reads %0d, model %0d", counter, value, expected.counter[counter]
+               ));
+  end
+  for (int page = 0; page < expected.pages + 2; page++) begin
+    bit [31:0] word;
+    word = 0;
+    if (page < expected.pages && expected.valid[page])
+      word = {1'b1, 3'(expected.ptype[page]), 1'b0, expected.addr[page]};
+    u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
+    if (value != word)
+      tb_error(
+          $sformatf(
+          "manifest entry %0d reads %h, model %h (%s)", page, value, word, addr_text(word[26:0])));
+  end
+endtask
+
+task automatic resume_and_check(scan_block_t list[$], int expected_result = -1);
+  model_resume expected;
+  expected = psb_model::predict_resume(store, list, resume_config());
+  if (expected_result >= 0 && expected.result != expected_result)
+    tb_error(
+        $sformatf(
+        "the model gives result %0d where the test set up %0d", expected.result, expected_result));
+  start_resume();
+  wait_resume_end(3000000);
+  check_resume(expected);
+endtask
+
+// A dump written straight into the store, page by page through the blocks
+task automatic preload_dump(model_dump dump, scan_block_t blocks[$], ref bit [26:0] where[int]);
+  foreach (dump.pages[seq]) begin
+    beat_t beats[];
+    bit [26:0] addr;
+    scan_block_t block;
+    block = blocks[seq/pages_per_block];
+    addr  = flash_addr(block.chan, block.die, block.block, seq % pages_per_block);
+    dump.pages[seq].encode(beats);
+    store.pages[addr] = beats;
+    store_state[addr] = PS_PRELOADED;
+    where[seq] = addr;
+  end
+endtask
+
+function automatic void damage(bit [26:0] addr, int chunk, int flips);
+  beat_t beats[];
+  beats = store.pages[addr];
+  for (int flip = 0; flip < flips; flip++) begin
+    int position;
+    position = (flip * 613) % (CHUNK_BEATS * 64);
+    beats[chunk*CODEWORD_BEATS+position/64][position%64] ^= 1'b1;
+  end
+  store.pages[addr] = beats;
+endfunction
+
+function automatic bit [26:0] seal_of(bit [31:0] generation);
+  bit [26:0] by_seq[int][$];
+  bit [26:0] found;
+  find_pages(generation, by_seq);
+  foreach (by_seq[seq]) begin
+    beat_t beats[];
+    beats = store.pages[by_seq[seq][0]];
+    if (beats[2113][23:16] == PT_SEAL) found = by_seq[seq][0];
+  end
+  return found;
+endfunction
+
+// One real dump of generation 5 with 40 entries, checked against the model
+task automatic dump_for_resume(output model_dump dump);
+  int used[$];
+  model_entry_t entries[$];
+  longint unsigned cycles;
+  start_armed();
+  write_entries(40, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  fault_until_sealed(400000, cycles);
+  check_against_model(entries, dump);
+endtask
+
+// A previous generation, complete, in blocks outside the pool
+task automatic preload_previous(bit [31:0] generation, ref scan_block_t list[$],
+                                ref bit [26:0] where[int]);
+  model_cfg_t previous;
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  previous = cfg;
+  previous.generation = generation;
+  for (int index = 0; index < 30; index++) begin
+    entries.push_back('{index * 11 + 3, index % 4, 64'(index) << 20, index});
+  end
+  dump = psb_model::predict_dump(previous, entries, dram_errors);
+  for (int chan = 0; chan < 3; chan++) blocks.push_back('{chan, 3, 700 + chan});
+  preload_dump(dump, blocks, where);
+  foreach (blocks[index]) list.push_back(blocks[index]);
+endtask
+
+// Tests
+
+task automatic test_resume_basic();
+  model_dump dump;
+  default_config();
+  dump_for_resume(dump);
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+endtask
+
+// Erased, torn, out-of-range, stale and conflicting pages around a good dump
+task automatic test_resume_damage();
+  model_dump dump;
+  bit [26:0] previous[int];
+  scan_block_t damaged[$];
+  model_page page;
+  beat_t beats[];
+  bit [26:0] by_seq[int][$];
+
+  default_config();
+  cfg.gen_min = 1;
+  cfg.gen_max = 1000;
+  dump_for_resume(dump);
+  scan.delete();
+
+  // stale generation 2 in a reused block, ahead of everything
+  begin
+    model_cfg_t stale;
+    model_entry_t entries[$];
+    model_dump old;
+    scan_block_t blocks[$];
+    bit [26:0] where[int];
+    stale = cfg;
+    stale.generation = 2;
+    entries.push_back('{77, 1, 64'h77, 0});
+    old = psb_model::predict_dump(stale, entries, dram_errors);
+    blocks.push_back('{2, 0, 510});
+    preload_dump(old, blocks, where);
+    scan.push_back('{2, 0, 510});
+  end
+
+  // out of range, torn and corrected trailers, then an erased page that
+  // hides the page after it
+  page = new();
+  page.generation = 5;
+  page.ptype = PT_JOURNAL;
+  page.seq = 2000;
+  page.encode(beats);
+  store.pages[flash_addr(3, 0, 520, 0)] = beats;
+  page.seq = 1;
+  page.ptype = 7;
+  page.encode(beats);
+  store.pages[flash_addr(3, 0, 520, 1)] = beats;
+  page.ptype = PT_DATA;
+  page.generation = 32'hF000_0000;
+  page.encode(beats);
+  store.pages[flash_addr(3, 0, 520, 2)] = beats;
+  find_pages(5, by_seq);
+  beats = store.pages[by_seq[2][0]];
+  for (int index = 2128; index < PAGE_BEATS; index++) beats[index] = '1;
+  store.pages[flash_addr(3, 0, 520, 3)] = beats;
+  beats = store.pages[by_seq[3][0]];
+  for (int flip = 0; flip < 12; flip++) beats[2112+flip][flip*5] ^= 1'b1;
+  store.pages[flash_addr(3, 0, 520, 4)] = beats;
+  store.pages[flash_addr(3, 0, 520, 6)] = store.pages[by_seq[0][0]];
+  scan.push_back('{3, 0, 520});
+
+  // conflicting duplicate of data page 1, found before the real copy
+  page = dump.pages[1];
+  page.payload[100] = ~page.payload[100];
+  page.encode(beats);
+  store.pages[flash_addr(0, 3, 530, 0)] = beats;
+  page.payload[100] = ~page.payload[100];
+  scan.push_back('{0, 3, 530});
+
+  preload_previous(4, scan, previous);
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+endtask
+
+// A damaged newest seal falls back to the previous generation, and a
+// fallback builds its own page table
+task automatic test_resume_fallback();
+  model_dump dump;
+  bit [26:0] previous[int];
+  bit [26:0] seal;
+  bit [26:0] by_seq[int][$];
+  beat_t saved[];
+
+  default_config();
+  dump_for_resume(dump);
+  scan.delete();
+  preload_previous(4, scan, previous);
+  pool_scan(scan);
+  seal  = seal_of(5);
+  saved = store.pages[seal];
+  damage(seal, 0, 40);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+
+  // generation 5 misses page 3 and generation 4 misses page 0, which only
+  // generation 5 holds: nothing is valid
+  store.pages[seal] = saved;
+  find_pages(5, by_seq);
+  damage(by_seq[3][0], 2, 40);
+  damage(previous[0], 0, 40);
+  resume_and_check(scan, 2);
+endtask
+
+task automatic test_resume_no_dump();
+  model_dump dump;
+  bit [26:0] previous[int];
+  default_config();
+  dump_for_resume(dump);
+  scan.delete();
+  preload_previous(4, scan, previous);
+  pool_scan(scan);
+  damage(seal_of(5), 3, 50);
+  damage(previous[previous.num()-1], 0, 45);
+  restart_for_resume(scan);
+  resume_and_check(scan, 2);
+endtask
+
+// Leftover copies of a failed seal program and a failed data program
+task automatic test_resume_failed_copy();
+  model_dump dump;
+  int count;
+  default_config();
+  fail_rules.push_back('{5, -1, PT_SEAL, 1, FAIL_DAMAGED});
+  fail_rules.push_back('{5, 2, PT_DATA, 1, FAIL_DAMAGED});
+  dump_for_resume(dump);
+  read_event_count(EV_PROG_FAIL, count);
+  if (count != 2) tb_error($sformatf("PROG_FAIL count %0d, expected 2", count));
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+endtask
+
+// A fault stops the scan in pass 1 and in pass 2, and a later RESUME starts over
+task automatic test_resume_stop();
+  model_dump dump;
+  bit [31:0] value;
+  int count;
+  default_config();
+  dump_for_resume(dump);
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  for (int pass = 1; pass <= 2; pass++) begin
+    int reads;
+    reads_issued = 0;
+    full_reads_issued = 0;
+    start_resume();
+    if (pass == 1) while (reads_issued < 12) @(posedge clk);
+    else while (full_reads_issued < 2) @(posedge clk);
+    u_pmic.power_fail(2'b01);
+    while (!fault_seen) @(posedge clk);
+    reads = reads_issued;
+    wait_resume_end(200000);
+    if (reads_issued - reads > CHANNELS)
+      tb_error($sformatf("%0d reads issued after the fault stopped the scan", reads_issued - reads
+               ));
+    read_event_count(EV_RESUME_STOPPED, count);
+    if (count != pass) tb_error($sformatf("RESUME_STOPPED count %0d after stop %0d", count, pass));
+    u_apb.expect_read(REG_RESUME_PAGES, 0);
+    u_pmic.power_up();
+    wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+    fault_seen = 0;
+    resume_and_check(scan, 1);
+  end
+endtask
+
+// A data page that fails on every target is not placed, and resume accepts
+// its absence
+task automatic test_resume_unplaced();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned cycles;
+  int count;
+  default_config();
+  fail_rules.push_back('{5, 1, PT_DATA, 4, FAIL_ERASED});
+  start_armed();
+  write_entries(40, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  fault_until_sealed(400000, cycles);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  psb_model::mark_unplaced(dump, 1);
+  tb_check::check_dump(dump);
+  check_dump_registers(dump);
+  read_event_count(EV_PAGE_UNPLACED, count);
+  if (count != 1) tb_error($sformatf("PAGE_UNPLACED count %0d, expected 1", count));
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+endtask

@@ -1,0 +1,666 @@
+// Top-level testbench of Pasubio-PLP
+`timescale 1ns / 1ps
+
+`ifdef PSB_LARGE
+`define PSB_DUT psb_top_large
+`else
+`define PSB_DUT psb_top_small
+`endif
+
+module tb_psb_top;
+
+  import psb_pkg::*;
+  import psb_model_pkg::*;
+  import psb_tb_pkg::*;
+
+`ifdef PSB_LARGE
+  localparam int CHANNELS = 16;
+  localparam int ENTRIES = 8192;
+  localparam int AXI_DATA_W = 256;
+  localparam int LANES = 2;
+  localparam int BUILD_MAX_PAGES = 2304;
+  localparam bit [31:0] BUILD_WORD = 32'h2000_A410;
+`else
+  localparam int CHANNELS = 8;
+  localparam int ENTRIES = 2048;
+  localparam int AXI_DATA_W = 128;
+  localparam int LANES = 1;
+  localparam int BUILD_MAX_PAGES = 768;
+  localparam bit [31:0] BUILD_WORD = 32'h0800_5408;
+`endif
+  localparam realtime PERIOD = 4ns;
+
+  logic clk;
+  logic rst_n;
+
+  logic [PG_LINES-1:0] pwr_good;
+  logic vs_valid;
+  logic [11:0] vs_data;
+  logic cap_load;
+  logic [SHED_DOMAINS-1:0] shed_req;
+  logic [SHED_DOMAINS-1:0] shed_ack;
+
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [AXI_ADDR_W-1:0] axi_araddr;
+  logic [AXI_LEN_W-1:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+
+  logic [CHANNELS-1:0] fc_cmd_valid;
+  logic [CHANNELS-1:0] fc_cmd_ready;
+  flash_cmd_t [CHANNELS-1:0] fc_cmd;
+  logic [CHANNELS-1:0] fc_sts_valid;
+  logic [CHANNELS-1:0] fc_sts_ready;
+  flash_sts_t [CHANNELS-1:0] fc_sts;
+  logic [CHANNELS-1:0] fw_tvalid;
+  logic [CHANNELS-1:0] fw_tready;
+  logic [CHANNELS-1:0][BEAT_W-1:0] fw_tdata;
+  logic [CHANNELS-1:0] fw_tlast;
+  logic [CHANNELS-1:0] fr_tvalid;
+  logic [CHANNELS-1:0] fr_tready;
+  logic [CHANNELS-1:0][BEAT_W-1:0] fr_tdata;
+  logic [CHANNELS-1:0] fr_tlast;
+
+  logic adm_valid;
+  logic adm_ready;
+  logic [TAG_W-1:0] adm_tag;
+  logic cmp_valid;
+  logic cmp_ready;
+  logic [TAG_W-1:0] cmp_tag;
+  logic [ENTRY_W-1:0] cmp_entry;
+  logic [CLASS_W-1:0] cmp_class;
+  logic [HOST_TAG_W-1:0] cmp_host_tag;
+  logic ack_valid;
+  logic ack_ready;
+  logic [TAG_W-1:0] ack_tag;
+  logic ack_granted;
+  logic abn_valid;
+  logic abn_ready;
+  logic [TAG_W-1:0] abn_tag;
+  logic fl_valid;
+  logic fl_ready;
+  flush_op_e fl_op;
+  logic [ENTRY_W-1:0] fl_entry;
+  logic quiesce_req;
+  logic quiesce_ack;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Clock, reset and cycle count. The count moves on the falling edge so
+  // that every model reads the same value at the rising edge.
+  initial clk = 0;
+  always #(PERIOD / 2) clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  initial rst_n = 0;
+
+  `PSB_DUT u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_pwr_good(pwr_good),
+      .i_vs_valid(vs_valid),
+      .i_vs_data(vs_data),
+      .o_cap_load(cap_load),
+      .o_shed_req(shed_req),
+      .i_shed_ack(shed_ack),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .o_axi_arid(axi_arid),
+      .o_axi_araddr(axi_araddr),
+      .o_axi_arlen(axi_arlen),
+      .o_axi_arsize(axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .i_axi_rvalid(axi_rvalid),
+      .o_axi_rready(axi_rready),
+      .i_axi_rid(axi_rid),
+      .i_axi_rdata(axi_rdata),
+      .i_axi_rresp(axi_rresp),
+      .i_axi_rlast(axi_rlast),
+      .o_fc_cmd_valid(fc_cmd_valid),
+      .i_fc_cmd_ready(fc_cmd_ready),
+      .o_fc_cmd(fc_cmd),
+      .i_fc_sts_valid(fc_sts_valid),
+      .o_fc_sts_ready(fc_sts_ready),
+      .i_fc_sts(fc_sts),
+      .o_fw_tvalid(fw_tvalid),
+      .i_fw_tready(fw_tready),
+      .o_fw_tdata(fw_tdata),
+      .o_fw_tlast(fw_tlast),
+      .i_fr_tvalid(fr_tvalid),
+      .o_fr_tready(fr_tready),
+      .i_fr_tdata(fr_tdata),
+      .i_fr_tlast(fr_tlast),
+      .i_adm_valid(adm_valid),
+      .o_adm_ready(adm_ready),
+      .i_adm_tag(adm_tag),
+      .i_cmp_valid(cmp_valid),
+      .o_cmp_ready(cmp_ready),
+      .i_cmp_tag(cmp_tag),
+      .i_cmp_entry(cmp_entry),
+      .i_cmp_class(cmp_class),
+      .i_cmp_host_tag(cmp_host_tag),
+      .o_ack_valid(ack_valid),
+      .i_ack_ready(ack_ready),
+      .o_ack_tag(ack_tag),
+      .o_ack_granted(ack_granted),
+      .i_abn_valid(abn_valid),
+      .o_abn_ready(abn_ready),
+      .i_abn_tag(abn_tag),
+      .i_fl_valid(fl_valid),
+      .o_fl_ready(fl_ready),
+      .i_fl_op(fl_op),
+      .i_fl_entry(fl_entry),
+      .o_quiesce_req(quiesce_req),
+      .i_quiesce_ack(quiesce_ack),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_irq(irq)
+  );
+
+  // Interface models
+  psb_pmic_bfm #(
+      .PERIOD(PERIOD)
+  ) u_pmic (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_pwr_good(pwr_good),
+      .o_vs_valid(vs_valid),
+      .o_vs_data(vs_data)
+  );
+
+  psb_pm_bfm u_pm (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_shed_req(shed_req),
+      .o_shed_ack(shed_ack)
+  );
+
+  psb_dram_bfm #(
+      .DATA_W(AXI_DATA_W),
+      .LANES (LANES)
+  ) u_dram (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_arvalid(axi_arvalid),
+      .o_arready(axi_arready),
+      .i_arid(axi_arid),
+      .i_araddr(axi_araddr),
+      .i_arlen(axi_arlen),
+      .i_arsize(axi_arsize),
+      .i_arburst(axi_arburst),
+      .o_rvalid(axi_rvalid),
+      .i_rready(axi_rready),
+      .o_rid(axi_rid),
+      .o_rdata(axi_rdata),
+      .o_rresp(axi_rresp),
+      .o_rlast(axi_rlast)
+  );
+
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_chan
+    psb_flash_bfm #(
+        .CHAN(chan)
+    ) u_flash (
+        .i_clk(clk),
+        .i_rst_n(rst_n),
+        .i_cmd_valid(fc_cmd_valid[chan]),
+        .o_cmd_ready(fc_cmd_ready[chan]),
+        .i_cmd(fc_cmd[chan]),
+        .o_sts_valid(fc_sts_valid[chan]),
+        .i_sts_ready(fc_sts_ready[chan]),
+        .o_sts(fc_sts[chan]),
+        .i_fw_tvalid(fw_tvalid[chan]),
+        .o_fw_tready(fw_tready[chan]),
+        .i_fw_tdata(fw_tdata[chan]),
+        .i_fw_tlast(fw_tlast[chan]),
+        .o_fr_tvalid(fr_tvalid[chan]),
+        .i_fr_tready(fr_tready[chan]),
+        .o_fr_tdata(fr_tdata[chan]),
+        .o_fr_tlast(fr_tlast[chan])
+    );
+
+    // handshakes of this channel
+    a_cmd_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fc_cmd_valid[chan] && !fc_cmd_ready[chan] |=> fc_cmd_valid[chan] && $stable(
+        fc_cmd[chan]
+    ))
+    else tb_fail($sformatf("channel %0d command dropped or changed before it was taken", chan));
+    a_fw_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fw_tvalid[chan] && !fw_tready[chan] |=> fw_tvalid[chan] && $stable(
+        fw_tdata[chan]
+    ) && $stable(
+        fw_tlast[chan]
+    ))
+    else
+      tb_fail($sformatf("channel %0d program beat dropped or changed before it was taken", chan));
+    a_sts_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fc_sts_valid[chan] && !fc_sts_ready[chan] |=> fc_sts_valid[chan] && $stable(
+        fc_sts[chan]
+    ))
+    else tb_fail($sformatf("channel %0d status model broke its handshake", chan));
+    a_fr_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fr_tvalid[chan] && !fr_tready[chan] |=> fr_tvalid[chan] && $stable(
+        fr_tdata[chan]
+    ))
+    else tb_fail($sformatf("channel %0d read model broke its handshake", chan));
+  end
+
+  psb_host_bfm #(
+      .ENTRIES(ENTRIES)
+  ) u_host (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_adm_valid(adm_valid),
+      .i_adm_ready(adm_ready),
+      .o_adm_tag(adm_tag),
+      .o_cmp_valid(cmp_valid),
+      .i_cmp_ready(cmp_ready),
+      .o_cmp_tag(cmp_tag),
+      .o_cmp_entry(cmp_entry),
+      .o_cmp_class(cmp_class),
+      .o_cmp_host_tag(cmp_host_tag),
+      .i_ack_valid(ack_valid),
+      .o_ack_ready(ack_ready),
+      .i_ack_tag(ack_tag),
+      .i_ack_granted(ack_granted),
+      .o_abn_valid(abn_valid),
+      .i_abn_ready(abn_ready),
+      .o_abn_tag(abn_tag),
+      .o_fl_valid(fl_valid),
+      .i_fl_ready(fl_ready),
+      .o_fl_op(fl_op),
+      .o_fl_entry(fl_entry),
+      .i_quiesce_req(quiesce_req),
+      .o_quiesce_ack(quiesce_ack)
+  );
+
+  psb_apb_bfm u_apb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_psel(psel),
+      .o_penable(penable),
+      .o_pwrite(pwrite),
+      .o_paddr(paddr),
+      .o_pwdata(pwdata),
+      .o_pstrb(pstrb),
+      .o_pprot(pprot),
+      .i_prdata(prdata),
+      .i_pready(pready),
+      .i_pslverr(pslverr)
+  );
+
+  // Qualified fault, the one internal signal the tests watch
+  logic pwr_fault;
+  assign pwr_fault = u_dut.u_top.pwr_fault;
+
+  longint unsigned fault_count;
+  always @(posedge clk) begin
+    if (rst_n && pwr_fault) begin
+      fault_cycle = cycle;
+      fault_seen = 1;
+      power_restored = 0;
+      fault_count++;
+    end
+  end
+
+  // Fence invariant: no admission from the third cycle after the fault
+  // until the test sees admission reopen (ARM or an aborted sequence). The
+  // ready level is checked too until the test raises the power lines again,
+  // because an abort reopens admission at a time the ports do not show.
+  logic fault_d1;
+  logic fault_d2;
+  logic fence_closed;
+  logic flush_closed;
+  bit   fence_reopen;
+  bit   flush_reopen;
+  bit   armed_at_fault;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_d1 <= 0;
+      fault_d2 <= 0;
+      fence_closed <= 0;
+      flush_closed <= 0;
+    end else begin
+      if (pwr_fault) armed_at_fault = u_host.open;
+      fault_d1 <= pwr_fault;
+      fault_d2 <= fault_d1;
+      fence_closed <= (fence_closed || fault_d2) && !fence_reopen;
+      flush_closed <= (flush_closed || fault_d2 && armed_at_fault) && !flush_reopen;
+    end
+    fence_reopen = 0;
+    flush_reopen = 0;
+  end
+
+  a_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_closed |-> !(adm_valid && adm_ready) && (power_restored || !adm_ready))
+  else tb_fail("admission open after the fence closed");
+
+  a_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_closed |-> !(fl_valid && fl_ready) && (power_restored || !fl_ready))
+  else tb_fail("flush event taken between the fault and RELEASE or an abort");
+
+  // Seal invariants, checked when a seal page reaches a channel
+  logic accounting_violation;
+  logic seal_violation;
+  initial begin
+    accounting_violation = 0;
+    seal_violation = 0;
+  end
+
+  a_accounting :
+  assert property (@(posedge clk) !accounting_violation)
+  else tb_fail("an acknowledged entry is not accounted for exactly once in the seal");
+
+  a_seal_order :
+  assert property (@(posedge clk) !seal_violation && !seal_gate_violation)
+  else tb_fail("the seal was issued before every page it references completed");
+
+
+  int seals_checked;
+
+  function automatic void check_seal(int prog, beat_t beats[]);
+    bit [31:0] generation;
+    int n;
+    int slot_count[int];
+    model_entry_t entries[$];
+    bit listed[int];
+    longint unsigned start;
+
+    generation = beats[2112][63:32];
+    n = beats[2113][11:0];
+    seals_checked++;
+    if (u_host.waiting_ack.size() != 0)
+      tb_error($sformatf(
+               "seal of generation %0d with %0d acknowledgments still pending",
+               generation,
+               u_host.waiting_ack.size()
+               ));
+
+    // pages referenced by the seal completed before it started
+    start = progs[prog].cmd_cycle;
+    foreach (progs[index]) begin
+      if (index == prog || !progs[index].magic || progs[index].generation != generation) continue;
+      if (progs[index].ptype == PT_SEAL) continue;
+      if (progs[index].dropped) continue;
+      if (!progs[index].done || progs[index].sts_cycle >= start) begin
+        seal_violation = 1;
+        tb_error($sformatf(
+                 "page %0d of generation %0d at %s not complete when the seal was issued",
+                 progs[index].seq,
+                 generation,
+                 addr_text(
+                     progs[index].addr
+                 )
+                 ));
+      end
+    end
+    for (int seq = 0; seq < n; seq++) begin
+      bit placed;
+      bit unplaced;
+      unplaced = payload_word(beats, SEAL_UNPLACED_FIRST + seq / 64) [seq%64];
+      placed   = 0;
+      foreach (progs[index]) begin
+        if (progs[index].magic && progs[index].generation == generation && progs[index].seq == seq &&
+            progs[index].done && !progs[index].fail)
+          placed = 1;
+      end
+      if (!placed && !unplaced) begin
+        seal_violation = 1;
+        tb_error($sformatf(
+                 "seal of generation %0d references page %0d, never programmed", generation, seq));
+      end
+    end
+
+    // every acknowledged entry listed now has exactly one status and one home
+    foreach (progs[index]) begin
+      beat_t page[];
+      if (!progs[index].magic || progs[index].generation != generation || progs[index].ptype != PT_DATA)
+        continue;
+      if (!progs[index].done || progs[index].fail || !store.pages.exists(progs[index].addr))
+        continue;
+      page = store.pages[progs[index].addr];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (page[2113][24+slot]) begin
+          int entry;
+          entry = page[2116+2*slot][31:0];
+          slot_count[entry] = slot_count.exists(entry) ? slot_count[entry] + 1 : 1;
+        end
+      end
+    end
+    u_host.listed(entries);
+    foreach (entries[index]) listed[entries[index].entry] = 1;
+    for (int entry = 0; entry < MAX_ENTRIES; entry++) begin
+      bit [1:0] status;
+      int homes;
+      status = payload_word(beats, SEAL_STATUS_FIRST + entry / 32) [2*(entry%32)+:2];
+      homes  = slot_count.exists(entry) ? slot_count[entry] : 0;
+      if (listed.exists(entry) && status == ST_NOT_ACKED) begin
+        accounting_violation = 1;
+        tb_error($sformatf("acknowledged entry %0d has no status in the seal", entry));
+      end
+      if (!listed.exists(entry) && status != ST_NOT_ACKED) begin
+        accounting_violation = 1;
+        tb_error($sformatf("entry %0d, not listed, has status %0d in the seal", entry, status));
+      end
+      if ((status == ST_PERSISTED || status == ST_POISONED) && homes != 1) begin
+        accounting_violation = 1;
+        tb_error(
+            $sformatf(
+            "entry %0d has status %0d and sits in %0d completed data pages", entry, status, homes));
+      end
+      if (status == ST_SKIPPED && homes != 0) begin
+        accounting_violation = 1;
+        tb_error($sformatf("skipped entry %0d sits in %0d completed data pages", entry, homes));
+      end
+    end
+  endfunction
+
+  // Seal pages whose data is complete, queued by the flash models
+  always @(posedge clk) begin
+    while (seal_progs.size() != 0) begin
+      int prog;
+      beat_t beats[];
+      prog  = seal_progs.pop_front();
+      beats = seal_data[prog];
+      check_seal(prog, beats);
+    end
+  end
+
+  // Handshakes at the ports
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      {axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst}
+  ))
+  else tb_fail("AXI read address dropped or changed before it was taken");
+
+  a_rready :
+  assert property (@(posedge clk) rst_n |-> axi_rready)
+  else tb_fail("RREADY low outside reset");
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
+      {axi_rid, axi_rdata, axi_rresp, axi_rlast}
+  ))
+  else tb_fail("DRAM model broke its handshake");
+
+  a_ack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid && !ack_ready |=> ack_valid && $stable(
+      {ack_tag, ack_granted}
+  ))
+  else tb_fail("acknowledgment dropped or changed before it was taken");
+
+  a_adm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid && !adm_ready |=> adm_valid && $stable(
+      adm_tag
+  ))
+  else tb_fail("host model broke the admission handshake");
+
+  a_cmp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_valid && !cmp_ready |=> cmp_valid && $stable(
+      {cmp_tag, cmp_entry, cmp_class, cmp_host_tag}
+  ))
+  else tb_fail("host model broke the completion handshake");
+
+  a_abn_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) abn_valid && !abn_ready |=> abn_valid && $stable(
+      abn_tag
+  ))
+  else tb_fail("host model broke the abandon handshake");
+
+  a_fl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_valid && !fl_ready |=> fl_valid && $stable(
+      {fl_op, fl_entry}
+  ))
+  else tb_fail("host model broke the flush handshake");
+
+  a_apb_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(psel && penable) |-> !pready) and (!pready |-> !pslverr && prdata == 0))
+  else tb_fail("PREADY, PSLVERR or PRDATA high outside the cycle that completes a transfer");
+
+  // Nothing valid or ready while the block is held in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !axi_arvalid && !axi_rready && fc_cmd_valid == 0 && fc_sts_ready == 0 && fw_tvalid == 0 &&
+      fr_tready == 0 && !adm_ready && !cmp_ready && !ack_valid && !abn_ready && !fl_ready &&
+      !pready)
+  else tb_fail("a valid or ready output is high during reset");
+
+  a_cap_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !cap_load)
+  else tb_fail("o_cap_load raised, the health test is not specified yet");
+
+  // Watchdog
+  longint unsigned timeout = 2_000_000;
+  always @(posedge clk)
+    if (cycle > timeout)
+      tb_fail($sformatf("watchdog after %0d cycles", timeout));
+
+  `include "psb_top_tests.svh"
+  `include "psb_resume_tests.svh"
+  `include "psb_fault_tests.svh"
+
+  // Each test runs from its own process, so the simulator builds one
+  // routine per test rather than one routine holding every test
+  string known_tests[] = '{
+      "smoke_dump",
+      "all_classes",
+      "dram_error",
+      "two_dumps",
+      "fence_latency",
+      "glitch",
+      "fence_cases",
+      "flush_at_fence",
+      "reset_cases",
+      "energy",
+      "large_dump",
+      "resume_basic",
+      "resume_damage",
+      "resume_fallback",
+      "resume_no_dump",
+      "resume_failed_copy",
+      "resume_stop",
+      "resume_unplaced",
+      "regs_cases",
+      "repeat_dump",
+      "min_pool",
+      "order_cases",
+      "power_cut",
+      "measure_dump"
+  };
+
+  function automatic void finish_test();
+    if (errors == 0) $display("%s: PASS", test_name);
+    else begin
+      $display("%s: FAIL %0d errors", test_name, errors);
+      $fatal(1);
+    end
+    $finish;
+  endfunction
+
+  initial begin
+    string name;
+    longint unsigned plus_timeout;
+    bit known;
+    psb_model::model_init();
+    if (!$value$plusargs("test=%s", name)) name = "smoke_dump";
+    test_name = name;
+    if ($value$plusargs("timeout=%d", plus_timeout)) timeout = plus_timeout;
+    known = 0;
+    foreach (known_tests[index]) if (known_tests[index] == name) known = 1;
+    if (!known) tb_fail($sformatf("unknown test %s", name));
+  end
+
+  `define PSB_TEST(NAME) \
+  initial begin \
+    #1; \
+    if (test_name == `"NAME`") begin \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+  `PSB_TEST(smoke_dump)
+  `PSB_TEST(all_classes)
+  `PSB_TEST(dram_error)
+  `PSB_TEST(two_dumps)
+  `PSB_TEST(fence_latency)
+  `PSB_TEST(glitch)
+  `PSB_TEST(fence_cases)
+  `PSB_TEST(flush_at_fence)
+  `PSB_TEST(reset_cases)
+  `PSB_TEST(energy)
+  `PSB_TEST(large_dump)
+  `PSB_TEST(resume_basic)
+  `PSB_TEST(resume_damage)
+  `PSB_TEST(resume_fallback)
+  `PSB_TEST(resume_no_dump)
+  `PSB_TEST(resume_failed_copy)
+  `PSB_TEST(resume_stop)
+  `PSB_TEST(resume_unplaced)
+  `PSB_TEST(regs_cases)
+  `PSB_TEST(repeat_dump)
+  `PSB_TEST(min_pool)
+  `PSB_TEST(order_cases)
+  `PSB_TEST(power_cut)
+  `PSB_TEST(measure_dump)
+
+endmodule

@@ -1,0 +1,158 @@
+# Top-level reference model check and tests
+
+TOP_BUILD := $(BUILD)/top
+TOP_PKGS := $(RTL)/psb_pkg.sv $(RTL)/psb_gf_pkg.sv $(wildcard $(RTL)/psb_crc_pkg.sv)
+TOP_MODEL := dv/model/psb_model_pkg.sv
+TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm_bfm.sv \
+	dv/top/psb_dram_bfm.sv dv/top/psb_flash_bfm.sv dv/top/psb_host_bfm.sv dv/top/psb_apb_bfm.sv \
+	dv/top/tb_psb_top.sv
+TOP_DEPS := $(TOP_DV) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
+	dv/top/psb_fault_tests.svh dv/top/top.mk $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
+TOP_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps -Idv/top -y $(RTL)
+TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
+
+# The file list when it exists (its paths are relative to $(RTL)/), otherwise
+# every RTL file, packages first
+top_rtl = $(if $(wildcard $(RTL)/psb_$(1).f),-F $(RTL)/psb_$(1).f,$(TOP_PKGS) \
+	$(filter-out $(TOP_PKGS),$(wildcard $(RTL)/*.sv)))
+
+TOP_SMALL_TESTS := smoke_dump all_classes dram_error two_dumps fence_latency glitch fence_cases \
+	flush_at_fence reset_cases energy
+TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump resume_failed_copy \
+	resume_stop resume_unplaced
+TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
+TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
+	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS))
+TOP_MEASURE := power-cut measure-dump
+.PHONY: top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
+	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) $(TOP_MEASURE)
+
+$(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/top/gen_model_vectors.py $@.tmp && mv $@.tmp $@
+
+$(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) dv/top/tb_psb_model.sv $(TOP_PKGS) dv/top/top.mk
+	@mkdir -p $(@D)
+	$(TOP_VERILATOR) --top-module tb_psb_model --Mdir $(@D) $(TOP_PKGS) $(TOP_MODEL) \
+		dv/top/tb_psb_model.sv > $(TOP_BUILD)/model.build.log 2>&1 \
+		|| (tail -n 40 $(TOP_BUILD)/model.build.log; exit 1)
+
+$(TOP_BUILD)/small/Vtb_psb_top: $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VERILATOR) --top-module tb_psb_top --Mdir $(@D) $(call top_rtl,small) $(TOP_DV) \
+		> $(TOP_BUILD)/small.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/small.build.log; exit 1)
+
+$(TOP_BUILD)/large/Vtb_psb_top: $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(@D) $(call top_rtl,large) $(TOP_DV) \
+		> $(TOP_BUILD)/large.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/large.build.log; exit 1)
+
+# Run one test and fail unless its own PASS line is there and it exited cleanly.
+# $(1) test, $(2) build, $(3) seed, $(4) extra plusargs
+define top_run
+	@$(TOP_BUILD)/$(2)/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$(3) +test=$(1) $(4) \
+		> $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
+	grep -v '^- ' $(TOP_BUILD)/$(1).log | tail -n 25; \
+	if [ $$status -ne 0 ] || ! grep -q '^$(1): PASS' $(TOP_BUILD)/$(1).log; then \
+		grep -q '^$(1): FAIL' $(TOP_BUILD)/$(1).log || echo "$(1): FAIL (exit $$status, no result line)"; \
+		echo "log in $(TOP_BUILD)/$(1).log"; exit 1; fi
+endef
+
+top-model-check: $(TOP_BUILD)/model/Vtb_psb_model $(TOP_BUILD)/model_vectors.txt
+	@$(TOP_BUILD)/model/Vtb_psb_model +vectors=$(TOP_BUILD)/model_vectors.txt \
+		> $(TOP_BUILD)/model_check.log 2>&1; status=$$?; \
+	grep -v '^- ' $(TOP_BUILD)/model_check.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^model_check: PASS' $(TOP_BUILD)/model_check.log; then exit 1; fi
+
+top-smoke_dump: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,smoke_dump,small,11,+timeout=1500000)
+
+top-all_classes: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,all_classes,small,12,+timeout=6000000)
+
+top-dram_error: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,dram_error,small,13,+timeout=1500000)
+
+top-two_dumps: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,two_dumps,small,14,+timeout=3000000)
+
+top-fence_latency: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,fence_latency,small,15,+timeout=3000000)
+
+top-glitch: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,glitch,small,16,+timeout=3000000)
+
+top-fence_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,fence_cases,small,17,+timeout=8000000)
+
+top-flush_at_fence: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,flush_at_fence,small,18,+timeout=2000000)
+
+top-reset_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,reset_cases,small,19,+timeout=3000000)
+
+top-energy: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,energy,small,20,+timeout=4000000)
+
+top-large_dump: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_dump,large,21,+timeout=6000000)
+
+top-resume_basic: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_basic,small,22,+timeout=2000000)
+
+top-resume_damage: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_damage,small,23,+timeout=2000000)
+
+top-resume_fallback: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_fallback,small,24,+timeout=3000000)
+
+top-resume_no_dump: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_no_dump,small,25,+timeout=2000000)
+
+top-resume_failed_copy: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_failed_copy,small,26,+timeout=2000000)
+
+top-resume_stop: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_stop,small,27,+timeout=3000000)
+
+top-resume_unplaced: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_unplaced,small,28,+timeout=2000000)
+
+top-regs_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,regs_cases,small,29,+timeout=200000)
+
+top-repeat_dump: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_dump,small,30,+timeout=3000000)
+
+top-min_pool: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,min_pool,small,31,+timeout=8000000)
+
+top-order_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,order_cases,small,32,+timeout=8000000)
+
+# 2,000 power cuts in POWER_CUT_JOBS simulator runs over separate trial
+# ranges. At least 1,990 resumes must agree with the model.
+POWER_CUT_TRIALS ?= 2000
+POWER_CUT_JOBS ?= 4
+POWER_CUT_NEED ?= 1990
+
+power-cut: $(TOP_BUILD)/small/Vtb_psb_top
+	@start=$$(date +%s); per=$$(( $(POWER_CUT_TRIALS) / $(POWER_CUT_JOBS) )); \
+	for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
+		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( 40 + job )) \
+			+test=power_cut +first_trial=$$(( job * per )) +trials=$$per +timeout=2000000000 \
+			> $(TOP_BUILD)/power_cut_$$job.log 2>&1 & \
+	done; failed=0; for pid in $$(jobs -p); do wait $$pid || failed=1; done; \
+	agreed=0; runs=0; for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
+		log=$(TOP_BUILD)/power_cut_$$job.log; grep '^\[.*miss:' $$log; \
+		line=$$(grep '^power_cut: trials' $$log) || { failed=1; echo "no result in $$log"; continue; }; \
+		echo "$$line"; grep -q '^power_cut: PASS' $$log || failed=1; \
+		agreed=$$(( agreed + $$(echo "$$line" | awk '{print $$6}') )); \
+		runs=$$(( runs + $$(echo "$$line" | awk '{print $$8}') )); done; \
+	echo "power_cut: $$agreed of $$runs resumes agree with the model, $$(( $$(date +%s) - start )) s"; \
+	if [ $$failed -ne 0 ] || [ $$runs -ne $(POWER_CUT_TRIALS) ] || [ $$agreed -lt $(POWER_CUT_NEED) ]; then \
+		echo "power_cut: FAIL"; exit 1; fi; echo "power_cut: PASS"
+
+measure-dump: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,measure_dump,large,33,+timeout=12000000)
