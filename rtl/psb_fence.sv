@@ -372,13 +372,21 @@ module psb_fence
   assert property (p_ins_stable)
   else $error("psb_fence insert changed while stalled");
 
-  property p_queues_never_full;
-    @(posedge i_clk) disable iff (!i_rst_n) (cmp_valid_r |-> order_push_ready) and
-        (cmp_eligible |-> insert_push_ready);
+  // Two separate properties: Verilator drops the disable condition of a
+  // property built with "and".
+  property p_order_never_full;
+    @(posedge i_clk) disable iff (!i_rst_n) cmp_valid_r |-> order_push_ready;
   endproperty
-  a_queues_never_full :
-  assert property (p_queues_never_full)
+  a_order_never_full :
+  assert property (p_order_never_full)
   else $error("psb_fence completion queue overflow");
+
+  property p_insert_never_full;
+    @(posedge i_clk) disable iff (!i_rst_n) cmp_eligible |-> insert_push_ready;
+  endproperty
+  a_insert_never_full :
+  assert property (p_insert_never_full)
+  else $error("psb_fence insert queue overflow");
 
   property p_credit_matches;
     @(posedge i_clk) disable iff (!i_rst_n) pending_r == order_count + PENDING_W'(cmp_valid_r) &&
