@@ -6,10 +6,11 @@ concrete cases through it: operations meeting on the same state, full queues,
 errors and resets in mid-operation, and its budgets recomputed. A second pass
 over the plan added five more cases. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
-run that covers it. The status column says whether the covering test exists
-and passes on main today (``pending`` means the test is not written yet,
-``open`` means the fault is not fixed yet and is listed in the README's known
-issues).
+run that covers it. The status column says where the covering test stands
+on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
+means only part of the covering work was run, ``pending`` means the test is
+not written yet, and ``open`` means the fault is not fixed yet and is listed
+in the README's known issues.
 
 First review
 ------------
@@ -32,7 +33,7 @@ First review
        The live check also subtracts the energy of dumped entries whose pages
        have not completed.
      - top ``energy`` (falling ramp, all classes)
-     - pending
+     - passes
    * - 2
      - A seal (or data page) whose program failed still decodes in pass 1.
        Resume takes it, its full read fails and the whole generation is lost.
@@ -40,8 +41,8 @@ First review
      - Up to four seal copies are tried in scan order, a page is retargeted
        at most 3 times, and a data copy counts only when its CRC matches the
        seal's list.
-     - top resume tests with a failed-program leftover copy
-     - pending
+     - top ``resume_failed_copy``
+     - passes
    * - 3
      - A program failure near the pool limit leaves no place for the seal and
        SEAL waits forever.
@@ -59,24 +60,24 @@ First review
      - ckpt clears its entry status at every dump start, resume clears its
        page table before each candidate, and the internal status has a
        separate pending code.
-     - top ``two_dumps``, resume fallback test
-     - pending
+     - top ``two_dumps`` and ``resume_fallback``
+     - passes
    * - 5
      - A flush that finishes between the fault and the freeze removes an
        entry that the dumped journal does not map, so it is lost.
      - high
      - Flush events are held with ready low from the fault until the block is
        armed or idle again, so every entry listed at the fault is dumped.
-     - top flush-at-fence test in FENCE, SHED and QUIESCE
-     - pending
+     - top ``flush_at_fence`` in FENCE, SHED and QUIESCE
+     - passes
    * - 6
      - Two copies of one host address in different classes replay in the
        wrong order because class 0 drains first.
      - medium
      - Every insert is stamped with a 32-bit acknowledgment number carried in
        the page header.
-     - top same-host-tag test
-     - pending
+     - top ``flush_at_fence`` (same host tag in two classes)
+     - passes
    * - 7
      - A second fault after a seal with skipped entries is ignored and the
        skipped entries are lost.
@@ -91,8 +92,8 @@ First review
      - medium
      - Resume discards returning data until the flash queue and decoders are
        empty before it enters IDLE.
-     - top fault during pass 1 and pass 2, then a second RESUME
-     - pending
+     - top ``resume_stop`` (stops in pass 1, the seal check and pass 2, then a second RESUME)
+     - passes
    * - 9
      - A glitch just shorter than the window is sampled low W times and
        qualifies.
@@ -100,15 +101,15 @@ First review
      - Qualification needs W + 1 low samples, compares the counter's next
        value and registers the result.
      - top ``glitch`` and ``fence_latency``
-     - pending
+     - passes
    * - 10
      - Two chunk buffers cannot hold one chunk per 264 cycles, and a
        one-cycle Berlekamp-Massey iteration misses 320 MHz.
      - medium
      - Three chunk buffers, Berlekamp-Massey at up to two cycles an
        iteration, correction applied on readout.
-     - decoder unit test throughput, synthesis timing
-     - pending
+     - ``test-bchdec`` throughput (264.0 cycles a chunk); synthesis timing not run
+     - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
      - high
@@ -135,16 +136,8 @@ First review
        admission stalls.
      - low
      - Every completion, granted or refused, and every abandon frees its tag.
-     - top repeated fault-and-return with writes in flight
-     - pending
-
-Second review
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 6 30 20 8
-
+     - top ``fence_cases`` (repeated fault and return with writes in flight)
+     - passes
    * - #
      - Failing case
      - Severity
@@ -159,8 +152,8 @@ Second review
      - Flush events wait with ready low from the fault on, and an entry may be
        reused only after its flush done was accepted. Quiesce does not wait
        for them.
-     - top flush-at-fence test
-     - pending
+     - top ``flush_at_fence``
+     - passes
    * - 16
      - A repeat dump with little space or energy left is selected over the
        earlier, much more complete generation.
@@ -176,8 +169,8 @@ Second review
      - high
      - The seal carries one bit per page number for pages never placed, and
        resume accepts their absence.
-     - top page-unplaced run with resume
-     - pending
+     - top ``resume_unplaced``
+     - passes
    * - 18
      - ARM is accepted while a fault qualified in IDLE is still present, and
        no dump follows.
@@ -185,8 +178,8 @@ Second review
      - ARM is refused unless power is qualified good, and a fault is only
        qualified from good, so a repeat dump needs a new qualification after
        a return.
-     - top ARM-refusal test
-     - pending
+     - top ``fence_cases`` (ARM refused after reset and after a fault in IDLE)
+     - passes
    * - 19
      - After power-up nothing tells which host addresses were skipped,
        because host tags exist only in data page headers.

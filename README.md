@@ -1,0 +1,103 @@
+# Pasubio-PLP
+
+Pasubio-PLP is the power-loss protection subsystem of an enterprise NVMe SSD
+controller. When a power fault is qualified it fences host writes, dumps every
+acknowledged write-cache entry through BCH encoder lanes to SLC flash across
+the channels, and seals a generation-numbered checkpoint. At the next power-up
+it scans the dump, picks the newest complete generation and hands firmware a
+manifest.
+
+```
+   PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
+                                          │  ▲ │
+   host ──► psb_fence ──insert──► psb_wcq ◄┘  │ └──records──► psb_ckpt ──seal──┐
+   front end ◄── ack ◄───┘        (lists)      │                 │  ▲          │
+                                               │            page jobs │ done   │
+   power manager ◄── shed ────────────────────┘                 ▼  │          │
+                                                               psb_fq ◄── read requests ── psb_resume
+   DRAM ◄── AXI4 read ── psb_rdma ◄── read jobs ───────────────┘  │ ▲                         ▲
+                           │ payload (+ seal stream from ckpt)      │ │ channel streams         │
+                           ▼                                        ▼ │                         │
+                     psb_bchenc × LANES ── encoded pages ──► flash channels ──► psb_bchdec × DECODERS
+```
+
+## Features
+
+| Feature | Where |
+|---|---|
+| Two-flop synchronized power-good lines, fault and debounce windows qualified on W+1 samples | `psb_pwrmon` |
+| Median-of-five and IIR voltage filter, fixed-point energy estimate above dropout, stale detection | `psb_pwrmon` |
+| Phase sequencer FENCE, SHED, QUIESCE, DRAIN, JOURNAL, SEAL with per-phase budgets and commit-once | `psb_seq` |
+| Energy rule per entry with a budget loaded once and in-flight energy tracking | `psb_seq_energy` |
+| Admission fence within 3 cycles of the qualified fault, 1,024-tag tracker | `psb_fence` |
+| Per-class age-ordered doubly linked lists, acknowledgment stamps, drain walker | `psb_wcq` |
+| AXI4 read engine with 8 KiB per lane, reserved 1 KiB bursts, journal ring and bitmap addressing, poison | `psb_rdma` |
+| CRC-32C and 64-bit parallel BCH encoder (GF(2^14), t = 16), 2,132-beat pages back to back | `psb_bchenc` |
+| Round-robin striping over channels and dies, in-flight table, retargets, reserve blocks, resume reads | `psb_fq` |
+| Data, journal, bitmap and seal pages, 3-bit entry status, seal built only when nothing is outstanding | `psb_ckpt` |
+| Odd syndromes, inversionless Berlekamp-Massey, 32-parallel Chien search, three chunk buffers | `psb_bchdec` |
+| Two-pass resume scan with seal copies, fallback and manifest | `psb_resume` |
+| APB4 registers with range checks, pool and scan windows, events and interrupts | `psb_regs` |
+
+The specification is `doc/interface.rst` with `doc/registers.rst`. The
+review cases and their tests are in `doc/design_review.rst`. The firmware
+header is `sw/psb_regs.h`.
+
+## Builds
+
+| Parameter | Large (`psb_top_large`) | Small (`psb_top_small`) |
+|---|---|---|
+| Channels | 16 | 8 |
+| Cache entries | 8,192 | 2,048 |
+| DRAM port | 256 bits | 128 bits |
+| Encoder lanes | 2 | 1 |
+| Decoders | 2 | 1 |
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with
+galois 0.4.12 and, for `make model`, rumur. `.ci/run` checks for them and
+installs galois.
+
+```
+make lint      # Verilator -Wall and slang on both builds
+make elab      # Yosys elaboration checks on both builds
+make test      # unit and top-level tests
+make model     # Murphi models (outside CI)
+```
+
+## Measured results
+
+Every figure below was printed by the make target named in its row, on the
+fixed seeds that target uses.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Fault qualification latency | programmed window W plus at most 4 cycles | W + 2 after the first synchronizer flop, W = 1, 2, 5, 32, 200 | `top-fence_latency` |
+| Fence after the qualified fault | within 8 cycles | admission ready low from the cycle after the fault pulse | `top-fence_latency` |
+| Glitch trains shorter than the window | no false trigger | 300 glitches each at W = 2, 8, 32 ignored, W + 4.5 qualified | `top-glitch` |
+| Energy rule, constant estimate | exactly floor((E - R) / e) entries dumped | 39 of 100, as the model predicts | `top-energy` |
+| Encoder lane page | 2,132 beats back to back | 2,132 cycles a page | `test-bchenc` |
+| Decoder throughput | one chunk per 264 cycles | 264.0 cycles a chunk | `test-bchdec` |
+| Decoder, GF(2^6) t = 2 | every pattern of weight 0 to 2 matches galois | 33,088 codewords, all match | `test-bchdec-gf6` |
+| Decoder accuracy at p = 1.3e-3 | failures inside the 95% binomial interval [88, 127] | 113 of 2,000, no wrong data past BCH and CRC | `test-bch-accuracy` |
+| wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
+| Small dump, 40 entries (14 pages) | none | sealed 37,802 cycles after the line dropped | `top-smoke_dump` |
+| Large build, 375 entries, two lanes | completes | sealed 132,732 cycles after the line dropped | `top-large_dump` |
+
+Not measured yet: the full-size dump against the 2.6 million cycle target and
+the 2,000 power-cut trials against the 1,990 agreement target (see known
+issues).
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| `test-fq` case `done_stall` fails | while completions to ckpt are stalled, fq leaves abandoned pages in the free count and holds the retarget until the stall ends |
+| Full-size dump target (2.6 million cycles) | not measured yet, no make target on main |
+| Power-cut target (1,990 of 2,000 points) | not measured yet, no make target on main |
+| Capacitor health test | not built, `o_cap_load` stays low |
+| Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
+| Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
+| Mutation rows | see `doc/mutants.rst` for the rows run and their results |
+| Formal proofs, coverage, synthesis and layout | not on main yet |
