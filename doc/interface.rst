@@ -315,7 +315,9 @@ Event            Effect on the entry
 ``FLUSH_ABORT``  in flush: back to listed, keeps its list position
 ================ ======================================================
 
-Any other combination changes nothing and logs a flush protocol error.
+Any other combination, and any entry index at or above ``ENTRIES``, changes
+nothing and logs a flush protocol error. A completion naming an entry at or
+above ``ENTRIES`` is refused as not free.
 From the fault (mode FENCE) until the mode returns to ARMED (abort) or IDLE
 (RELEASE), ``o_fl_ready`` is low and flush events wait. This keeps every
 entry that was listed at the fault listed and dumped, and it keeps the front
@@ -440,7 +442,9 @@ the seal use. A data page is issued only while the pool pages left, minus the
 pages already committed to queued jobs, exceed the journal pages, bitmap
 pages and the seal still to come. When that fails the remaining dump entries
 are skipped (pool-exhausted event), and the journal, bitmap and seal are still
-written.
+written. The entries of a data page dropped this way stay counted in the
+in-flight energy F of the energy rule, which can only add a class-cut event,
+because every later entry is skipped for space anyway.
 
 Placement
 ~~~~~~~~~
