@@ -37,7 +37,7 @@ module psb_ram_1r1w #(
   bit sva_armed;
   initial begin
     sva_armed = 1'b0;
-    @(posedge i_clk);
+    repeat (2) @(posedge i_clk);
     sva_armed = 1'b1;
   end
 

@@ -36,7 +36,7 @@ module psb_ram_sp #(
   bit sva_armed;
   initial begin
     sva_armed = 1'b0;
-    @(posedge i_clk);
+    repeat (2) @(posedge i_clk);
     sva_armed = 1'b1;
   end
 
