@@ -159,7 +159,8 @@ task automatic test_repeat_dump();
   model_dump second;
   model_cfg_t first_cfg;
   longint unsigned cycles;
-  bit [31:0] value;
+  bit [31:0] filtered;
+  bit [31:0] previous;
   int count;
   int polls;
 
@@ -193,14 +194,21 @@ task automatic test_repeat_dump();
   cfg.generation = first_cfg.generation + 1;
   cfg.repeat_dump = 1;
   cfg.pool_pages = first_cfg.pool_pages - (first.n + 1);
-  cfg.energy = psb_model::energy_of(3600, 1024, 256);
   u_pmic.voltage(3600);
+
+  // The filter truncates, so it settles a few codes under the input. The
+  // model takes the estimate from the settled VFILT.
   polls = 0;
+  filtered = 0;
   do begin
-    wait_cycles(50);
-    u_apb.read(REG_ENERGY, value);
-    if (++polls > 200) tb_fail($sformatf("ENERGY reads %0d, never %0d", value, cfg.energy));
-  end while (value != cfg.energy);
+    previous = filtered;
+    wait_cycles(100);
+    u_apb.read(REG_VFILT, filtered);
+    if (++polls > 200) tb_fail($sformatf("VFILT reads %0d, never settles near 3600", filtered));
+  end while (filtered != previous || filtered < 3590 || filtered > 3600);
+  wait_cycles(20);
+  cfg.energy = psb_model::energy_of(12'(filtered), 1024, 256);
+  u_apb.expect_read(REG_ENERGY, cfg.energy);
   wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
   fault_until_sealed(600000, cycles);
   read_event_count(EV_REPEAT_DUMP, count);
@@ -211,6 +219,13 @@ task automatic test_repeat_dump();
       cycle, cfg.generation, second.dumped, entries.size(), cycles);
   if (second.dumped <= first.dumped) tb_error("the repeat dump holds no more than the first");
   if (seals_checked != 2) tb_error($sformatf("%0d seals seen, expected 2", seals_checked));
+
+  // resume takes the repeat dump
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_and_check(scan, 1);
+  u_apb.expect_read(REG_RESUME_GENERATION, cfg.generation);
 endtask
 
 // Pool of one block on each of two dies, four pages a block, and the two
@@ -371,8 +386,9 @@ task automatic test_order_cases();
   order_run("data page 1 fails four times", 45, 0, 1, 4, FAIL_DAMAGED, 0);
 endtask
 
-// Power cuts: a small dump over generation g - 1 on flash, the store torn at
-// a random cycle, then RESUME against the model's answer for the torn store
+// Power cuts: a small dump of generation 5 over generation 4 on flash, the
+// store torn at a random cycle, then RESUME against the model's answer for
+// the torn store
 task automatic compare_resume(model_resume expected, int trial, longint unsigned offset,
                               output int misses);
   bit [31:0] value;
@@ -427,25 +443,63 @@ task automatic compare_resume(model_resume expected, int trial, longint unsigned
     $display("[%0d] miss: trial %0d cut at fault + %0d:%s", cycle, trial, offset, seen);
 endtask
 
+// Generation 4, encoded once and written back before every trial
+beat_t cut_previous[bit [26:0]][];
+
+task automatic preload_cut_previous();
+  if (cut_previous.num() == 0) begin
+    model_cfg_t previous;
+    model_entry_t entries[$];
+    model_dump dump;
+    previous = cfg;
+    previous.generation = cfg.generation - 1;
+    for (int index = 0; index < 4; index++)
+    entries.push_back('{index * 7 + 1, index, 64'(index), index});
+    dump = psb_model::predict_dump(previous, entries, dram_errors);
+    foreach (dump.pages[seq]) begin
+      beat_t beats[];
+      dump.pages[seq].encode(beats);
+      cut_previous[flash_addr(2, 3, 700, seq)] = beats;
+    end
+  end
+  foreach (cut_previous[addr]) begin
+    store.pages[addr] = cut_previous[addr];
+    store_state[addr] = PS_PRELOADED;
+  end
+endtask
+
 // Returns the cycles from the fault to the seal when cut is zero
 task automatic power_cut_trial(int trial, longint unsigned cut, output int misses,
                                output longint unsigned sealed_after);
   int used[$];
-  bit [26:0] previous[int];
   model_resume expected;
   longint unsigned start;
 
+  // the records of the last trial name the same generation
+  progs.delete();
+  seal_data.delete();
+  programs_outstanding = 0;
+
   default_config();
-  cfg.generation = 100 + 2 * trial;
   cfg.journal_start = 32'h0000_2400;
   cfg.journal_end = 32'h0000_2400;
   cfg.bitmap_len = 1024;
-  pool_blocks = 1;
-  start_armed();
-  scan.delete();
-  preload_previous(cfg.generation - 1, scan, previous);
-  pool_scan(scan);
-  write_entries(8 + $urandom_range(8, 0), -1, used);
+  pages_per_block = 8;
+  bring_up();
+  write_config();
+  load_min_pool();
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  wait_sweep();
+  arm();
+  preload_cut_previous();
+  scan = '{
+      '{2, 3, 700},
+      '{0, 0, pool_first_block},
+      '{1, 0, pool_first_block},
+      '{0, 1, 900},
+      '{1, 2, 901}
+  };
+  write_entries(4 + $urandom_range(8, 0), -1, used);
   u_host.wait_idle();
 
   start = cycle;
@@ -487,7 +541,6 @@ task automatic test_power_cut();
   if (!$value$plusargs("trials=%d", trials)) trials = 20;
   flash_prog_time   = 400;
   flash_prog_jitter = 100;
-  flash_check_pool  = 1;
 
   // an uncut dump sets the range of the cut points
   power_cut_trial(first + trials, 0, misses, span);

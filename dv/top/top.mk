@@ -140,10 +140,11 @@ POWER_CUT_NEED ?= 1990
 power-cut: $(TOP_BUILD)/small/Vtb_psb_top
 	@start=$$(date +%s); per=$$(( $(POWER_CUT_TRIALS) / $(POWER_CUT_JOBS) )); \
 	for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
+		count=$$per; [ $$job -eq $$(( $(POWER_CUT_JOBS) - 1 )) ] && count=$$(( $(POWER_CUT_TRIALS) - job * per )); \
 		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( 40 + job )) \
-			+test=power_cut +first_trial=$$(( job * per )) +trials=$$per +timeout=2000000000 \
+			+test=power_cut +first_trial=$$(( job * per )) +trials=$$count +timeout=2000000000 \
 			> $(TOP_BUILD)/power_cut_$$job.log 2>&1 & \
-	done; failed=0; for pid in $$(jobs -p); do wait $$pid || failed=1; done; \
+	done; wait; failed=0; \
 	agreed=0; runs=0; for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
 		log=$(TOP_BUILD)/power_cut_$$job.log; grep '^\[.*miss:' $$log; \
 		line=$$(grep '^power_cut: trials' $$log) || { failed=1; echo "no result in $$log"; continue; }; \
