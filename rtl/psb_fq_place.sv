@@ -2,7 +2,8 @@
 // page goes to an idle die picked round-robin (channel first) and to a free
 // lane, one program per die, pages in block order. A failed program abandons
 // its block and leaves the job in its table slot until a retarget sends it
-// again, at most three times, and every job ends in one completion.
+// again, at most three times. Every job ends in one completion, which the die
+// owes until a small engine sends it, so statuses never wait for ckpt.
 module psb_fq_place
   import psb_pkg::*;
   import psb_fq_pkg::*;
@@ -87,12 +88,12 @@ module psb_fq_place
     D_SETTLE
   } disp_state_e;
 
-  typedef enum logic [2:0] {
-    S_IDLE,
-    S_READ,
-    S_CAPTURE,
-    S_FINISH
-  } sts_state_e;
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_READ,
+    C_CAPTURE,
+    C_SEND
+  } done_state_e;
 
   // Round-robin order is channel first: position die * CHANNELS + channel
   function automatic logic [DIE_SLOTS-1:0] to_order(logic [DIE_SLOTS-1:0] mask);
@@ -177,15 +178,22 @@ module psb_fq_place
   logic                                        disp_read;
 
   // status handling
-  sts_state_e                                  sts_state_r;
-  sts_state_e                                  sts_state_nxt;
+  logic                                        sts_valid_r;
   logic        [  SLOT_AW-1:0]                 sts_slot_r;
   logic        [  SLOT_AW-1:0]                 sts_slot_in;
   logic                                        sts_fail_r;
-  slot_entry_t                                 sts_entry_r;
   logic                                        sts_take;
-  logic                                        sts_read;
-  logic                                        sts_done_req;
+  logic                                        sts_retarget;
+
+  // completions owed per die
+  logic        [DIE_SLOTS-1:0]                 owed_r;
+  logic        [DIE_SLOTS-1:0]                 owed_nxt;
+  logic        [DIE_SLOTS-1:0]                 owed_fail_r;
+  done_state_e                                 done_state_r;
+  logic        [  SLOT_AW-1:0]                 done_slot_r;
+  slot_entry_t                                 done_entry_r;
+  logic                                        done_read;
+  logic                                        done_send;
 
   // in-flight table
   logic                                        table_we;
@@ -246,11 +254,11 @@ module psb_fq_place
       .o_rdata(table_rdata)
   );
 
-  // Table read port, status handling first
-  assign sts_read = sts_state_r == S_READ;
-  assign disp_read = disp_state_r == D_READ && !sts_read;
-  assign table_re = sts_read || disp_read;
-  assign table_raddr = sts_read ? sts_slot_r : src_slot_r;
+  // Table read port, completions first
+  assign done_read = done_state_r == C_READ;
+  assign disp_read = disp_state_r == D_READ && !done_read;
+  assign table_re = done_read || disp_read;
+  assign table_raddr = done_read ? done_slot_r : src_slot_r;
 
   // Dispatch --------------------------------------------------------------
 
@@ -305,7 +313,7 @@ module psb_fq_place
        (die_state_r[target_r] == DS_RESERVE && kind_any_r)) &&
       !(held_r[target_r] && !(retarget_src_r && target_r == src_slot_r));
   assign dispatch = disp_state_r == D_WRITE && write_ok;
-  assign disp_done_grant = disp_state_r == D_UNPLACED && !sts_done_req && !done_valid_r;
+  assign disp_done_grant = disp_state_r == D_UNPLACED && !done_send && !done_valid_r;
   assign job_fifo_pop = !retarget_src_r && (dispatch || disp_done_grant);
 
   always_comb begin
@@ -316,7 +324,7 @@ module psb_fq_place
           disp_state_nxt = (held_r != '0) ? D_READ : D_MASK;
         end
       end
-      D_READ:     if (!sts_read) disp_state_nxt = D_LOAD;
+      D_READ:     if (!done_read) disp_state_nxt = D_LOAD;
       D_LOAD:     disp_state_nxt = D_MASK;
       D_MASK:     disp_state_nxt = D_PICK;
       D_PICK: begin
@@ -433,29 +441,22 @@ module psb_fq_place
 
   // Status handling -------------------------------------------------------
 
-  assign o_sts_ready = run_r && sts_state_r == S_IDLE;
+  // A status is taken every cycle and settled in the next one. A failure
+  // with retargets left holds the die for its retarget, and anything else
+  // leaves a completion owed by the die.
+  assign o_sts_ready = run_r;
   assign sts_take = i_sts_valid && o_sts_ready;
   assign sts_slot_in = i_sts_slot;
-  assign sts_done_req = sts_state_r == S_FINISH &&
-      !(sts_fail_r && retargets_r[sts_slot_r] != RETARGET_W'(MAX_RETARGETS));
-
-  always_comb begin
-    sts_state_nxt = sts_state_r;
-    case (sts_state_r)
-      S_IDLE:    if (sts_take) sts_state_nxt = S_READ;
-      S_READ:    sts_state_nxt = S_CAPTURE;
-      S_CAPTURE: sts_state_nxt = S_FINISH;
-      default:   if (!sts_done_req || !done_valid_r) sts_state_nxt = S_IDLE;
-    endcase
-  end
+  assign sts_retarget = sts_valid_r && sts_fail_r &&
+      retargets_r[sts_slot_r] != RETARGET_W'(MAX_RETARGETS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sts_state_r <= S_IDLE;
+      sts_valid_r <= 1'b0;
       sts_slot_r  <= '0;
       sts_fail_r  <= 1'b0;
     end else begin
-      sts_state_r <= sts_state_nxt;
+      sts_valid_r <= sts_take;
       if (sts_take) begin
         sts_slot_r <= sts_slot_in;
         sts_fail_r <= i_sts_fail;
@@ -464,7 +465,7 @@ module psb_fq_place
   end
 
   always_ff @(posedge i_clk) begin
-    if (sts_state_r == S_CAPTURE) sts_entry_r <= table_rdata;
+    if (sts_valid_r && !sts_retarget) owed_fail_r[sts_slot_r] <= sts_fail_r;
   end
 
   // page results, written when the last beat reaches the channel
@@ -479,24 +480,50 @@ module psb_fq_place
 
   // Completions -----------------------------------------------------------
 
+  // owed completions, one at a time through the table read port
+  assign done_send = done_state_r == C_SEND && !done_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_state_r <= C_IDLE;
+      done_slot_r  <= '0;
+    end else begin
+      case (done_state_r)
+        C_IDLE: begin
+          if (owed_r != '0) begin
+            done_state_r <= C_READ;
+            done_slot_r  <= SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'(owed_r)));
+          end
+        end
+        C_READ:    done_state_r <= C_CAPTURE;
+        C_CAPTURE: done_state_r <= C_SEND;
+        default:   if (done_send) done_state_r <= C_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_state_r == C_CAPTURE) done_entry_r <= table_rdata;
+  end
+
   always_comb begin
     done_load = 1'b0;
     done_in   = '0;
-    if (sts_done_req && !done_valid_r) begin
+    if (done_send) begin
       done_load = 1'b1;
-      done_in.seq = sts_entry_r.job.hdr.seq;
-      done_in.ptype = sts_entry_r.job.hdr.ptype;
-      done_in.placed = !sts_fail_r;
+      done_in.seq = done_entry_r.job.hdr.seq;
+      done_in.ptype = done_entry_r.job.hdr.ptype;
+      done_in.placed = !owed_fail_r[done_slot_r];
       done_in.addr = '{
-          chan: CHAN_W'(sts_slot_r[SLOT_AW-1:DIE_W]),
-          die: sts_slot_r[DIE_W-1:0],
-          block: sts_entry_r.block,
-          page: sts_entry_r.page
+          chan: CHAN_W'(done_slot_r[SLOT_AW-1:DIE_W]),
+          die: done_slot_r[DIE_W-1:0],
+          block: done_entry_r.block,
+          page: done_entry_r.page
       };
-      done_in.crc = crc_r[sts_slot_r];
-      done_in.poison = poison_r[sts_slot_r];
-      done_in.slot_valid = sts_entry_r.job.hdr.slot_valid;
-      done_in.entry = sts_entry_r.job.hdr.entry;
+      done_in.crc = crc_r[done_slot_r];
+      done_in.poison = poison_r[done_slot_r];
+      done_in.slot_valid = done_entry_r.job.hdr.slot_valid;
+      done_in.entry = done_entry_r.job.hdr.entry;
     end else if (disp_done_grant) begin
       done_load          = 1'b1;
       done_in.seq        = job_r.hdr.seq;
@@ -563,10 +590,11 @@ module psb_fq_place
       .o_retired      (o_die_retired)
   );
 
-  // busy, held and retarget counts per die slot
+  // busy, held, owed and retarget counts per die slot
   always_comb begin
     busy_nxt      = busy_r;
     held_nxt      = held_r;
+    owed_nxt      = owed_r;
     retargets_nxt = retargets_r;
     committed_nxt = committed_r;
 
@@ -585,9 +613,15 @@ module psb_fq_place
       if (retarget_src_r) held_nxt[src_slot_r] = 1'b0;
       else committed_nxt = committed_nxt - 1'b1;
     end
-    if (sts_state_r == S_FINISH && sts_state_nxt == S_IDLE) begin
+    if (sts_retarget) begin
       busy_nxt[sts_slot_r] = 1'b0;
-      if (sts_fail_r && !sts_done_req) held_nxt[sts_slot_r] = 1'b1;
+      held_nxt[sts_slot_r] = 1'b1;
+    end else if (sts_valid_r) begin
+      owed_nxt[sts_slot_r] = 1'b1;
+    end
+    if (done_send) begin
+      busy_nxt[done_slot_r] = 1'b0;
+      owed_nxt[done_slot_r] = 1'b0;
     end
   end
 
@@ -597,6 +631,7 @@ module psb_fq_place
       mode_r      <= MODE_IDLE;
       busy_r      <= '0;
       held_r      <= '0;
+      owed_r      <= '0;
       retargets_r <= '0;
       committed_r <= '0;
       prog_fail_r <= 1'b0;
@@ -606,11 +641,12 @@ module psb_fq_place
       mode_r <= i_mode;
       busy_r <= busy_nxt;
       held_r <= held_nxt;
+      owed_r <= owed_nxt;
       retargets_r <= retargets_nxt;
       committed_r <= committed_nxt;
       prog_fail_r <= sts_take && i_sts_fail;
       idle_r <= committed_nxt == '0 && busy_nxt == '0 && held_nxt == '0 &&
-          disp_state_nxt == D_IDLE && sts_state_nxt == S_IDLE && !done_valid_r && !done_load;
+          disp_state_nxt == D_IDLE && !sts_take && !done_valid_r && !done_load;
     end
   end
 
@@ -650,6 +686,21 @@ module psb_fq_place
   a_status_known :
   assert property (p_status_known)
   else $error("psb_fq_place status for a die with no program");
+
+  // an owed completion keeps its die busy, so no status can arrive for it
+  property p_owed_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) (owed_r & ~busy_r) == '0;
+  endproperty
+  a_owed_busy :
+  assert property (p_owed_busy)
+  else $error("psb_fq_place completion owed by an idle die");
+
+  property p_status_not_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) sts_take |-> !owed_r[sts_slot_in];
+  endproperty
+  a_status_not_owed :
+  assert property (p_status_not_owed)
+  else $error("psb_fq_place status for a die that still owes a completion");
 
   property p_retarget_bound;
     @(posedge i_clk) disable iff (!i_rst_n)
