@@ -39,6 +39,8 @@ unit's own testbench. Every other unit uses the top-level test that exercises
 it most: ``top-fence_latency`` for pwrmon, ``top-fence_cases`` for fence,
 ``top-dram_error`` for rdma, ``top-resume_damage`` for resume,
 ``top-smoke_dump`` for regs and ``top-all_classes`` for seq, fq and ckpt.
+Row m13 was moved to ``top-regs_cases`` once that test existed, because no
+other test writes an out-of-range ``PAGES_PER_BLOCK``.
 
 Candidate lines
 ---------------
@@ -117,54 +119,48 @@ with its reason.
 Results
 -------
 
-The table below is from ``make mutants-all`` on the design as drawn. The rows
-of regs, bchenc, bchdec and wcq ran, and ``make mutants`` runs them in CI. The
-other rows were not run, because their test fails on the unmodified design
-(``top-all_classes``, ``top-dram_error`` and ``top-fence_cases``) or does not
-exist yet (``top-resume_damage``). The pwrmon unit drew no row.
+Two runs of ``make mutants-all`` were made, and neither covered every row.
+In the first, only the rows of regs, bchenc, bchdec and wcq could run,
+because the top-level tests of the other units still failed on the
+unmodified design. The second was stopped after seven rows to free the
+machine, and three of its rows timed out because the machine was loaded.
+These are all the results so far.
 
-===== ======= ======================== ===== ======== ==================== =========
+===== ======= ======================== ===== ======== ==================== ========================
 Row   Unit    File                     Line  Kind     Test                 Result
-===== ======= ======================== ===== ======== ==================== =========
-m01   wcq     psb_wcq.sv               194   control  test-wcq             killed
-m02   resume  psb_resume_scan.sv       464   data     top-resume_damage    not run
-m03   resume  psb_resume_scan.sv       591   data     top-resume_damage    not run
-m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       not run
-m05   fence   psb_fence.sv             169   data     top-fence_cases      not run
-m06   fq      psb_fq_place.sv          588   control  top-all_classes      not run
-m07   fq      psb_fq_die.sv            88    data     top-all_classes      not run
-m08   ckpt    psb_ckpt_journal.sv      253   data     top-all_classes      not run
-m09   fq      psb_fq_read.sv           186   control  top-all_classes      not run
-m10   fq      psb_fq_pool.sv           184   data     top-all_classes      not run
-m11   fq      psb_fq_read.sv           120   data     top-all_classes      not run
-m12   rdma    psb_rdma.sv              304   data     top-dram_error       not run
-m13   regs    psb_regs_cfg.sv          289   data     top-smoke_dump       survived
-m14   resume  psb_resume_table.sv      316   data     top-resume_damage    not run
-m15   rdma    psb_rdma.sv              168   control  top-dram_error       not run
-m16   fq      psb_fq.sv                333   control  top-all_classes      not run
-m17   ckpt    psb_ckpt.sv              625   control  top-all_classes      not run
-m18   rdma    psb_rdma.sv              291   data     top-dram_error       not run
-m19   resume  psb_resume_table.sv      133   control  top-resume_damage    not run
-m20   ckpt    psb_ckpt_seal.sv         203   data     top-all_classes      not run
+===== ======= ======================== ===== ======== ==================== ========================
+m01   wcq     psb_wcq.sv               194   control  test-wcq             killed (both runs)
+m02   resume  psb_resume_scan.sv       464   data     top-resume_damage    time-out
+m03   resume  psb_resume_scan.sv       591   data     top-resume_damage    time-out
+m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       time-out
+m05   fence   psb_fence.sv             169   data     top-fence_cases      killed
+m06   fq      psb_fq_place.sv          588   control  top-all_classes      killed
+m07   fq      psb_fq_die.sv            88    data     top-all_classes      survived
+m13   regs    psb_regs_cfg.sv          289   data     top-smoke_dump       survived (first run)
 m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
 m22   wcq     psb_wcq.sv               253   data     test-wcq             killed
-m23   seq     psb_seq.sv               239   control  top-all_classes      not run
-m24   fq      psb_fq_place.sv          324   control  top-all_classes      not run
 m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
 m26   regs    psb_regs.sv              386   control  top-smoke_dump       killed
-m27   seq     psb_seq.sv               554   control  top-all_classes      not run
-m28   ckpt    psb_ckpt.sv              519   control  top-all_classes      not run
 m29   regs    psb_regs_event.sv        90    control  top-smoke_dump       killed
-m30   resume  psb_resume_scan.sv       477   control  top-resume_damage    not run
-===== ======= ======================== ===== ======== ==================== =========
+===== ======= ======================== ===== ======== ==================== ========================
 
-The wcq rows fail the init sweep checks, the bchdec row stalls the decoder
-until the testbench reports missing codewords, and the bchenc row trips the
-skid buffer assertion. In regs, m26 leaves a command busy and m29 holds the
-event block in reset, which trips its interrupt assertion.
+The other rows have not been run. The wcq rows fail the init sweep checks,
+the bchdec row stalls the decoder until the testbench reports missing
+codewords, and the bchenc row trips the skid buffer assertion. In regs, m26
+leaves a command busy and m29 holds the event block in reset, which trips
+its interrupt assertion.
 
-Row m13 survives. It turns the pages-per-block range check into
-``(i_wdata == '0) && (i_wdata > ...)``, which is never true, so a write of 0
-or of more than the largest block would be taken. The change is not
-equivalent. A test that writes 0 and the maximum plus one to
-``PAGES_PER_BLOCK`` and expects PSLVERR with the old value kept will kill it.
+Row m13 survived ``top-smoke_dump``. It turns the pages-per-block range check
+into ``(i_wdata == '0) && (i_wdata > ...)``, which is never true, so a write
+of 0 or of more than the largest block would be taken. The change is not
+equivalent, and ``top-regs_cases``, which writes both values and expects
+PSLVERR with the old value kept, is now its test.
+
+Row m07 survived ``top-all_classes``. It turns the enabled-die condition into
+``chan_enable[CHAN] && DIE < DIES || DIE < dies``, which differs only when a
+channel is disabled. No top-level test disables a channel yet, so the row
+needs a test with a disabled channel. It is not equivalent.
+
+Since the draw, ``psb_fq_place.sv`` was reworked, so rows m06 and m24 may
+find their old text on another line, which the script follows, or report
+their line as gone.

@@ -84,20 +84,20 @@ fixed seeds that target uses.
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
 | Small dump, 40 entries (14 pages) | none | sealed 37,802 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 132,732 cycles after the line dropped | `top-large_dump` |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600 | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
+| Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 24 of 24 points agreed in a partial run, the full 2,000 were not run | `power-cut` (outside `make test`) |
 
-Not measured yet: the full-size dump against the 2.6 million cycle target and
-the 2,000 power-cut trials against the 1,990 agreement target (see known
-issues).
+The `measure-dump` figure comes from the test binary and plusargs of that
+target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `test-fq` case `done_stall` fails | while completions to ckpt are stalled, fq leaves abandoned pages in the free count and holds the retarget until the stall ends |
-| Full-size dump target (2.6 million cycles) | not measured yet, no make target on main |
-| Power-cut target (1,990 of 2,000 points) | not measured yet, no make target on main |
+| Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
+| Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In a partial run m05 and m06 were killed, m07 survived and m02 to m04 timed out (`doc/mutants.rst`) |
 | Capacitor health test | not built, `o_cap_load` stays low |
 | Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
 | Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
-| Mutation rows | see `doc/mutants.rst` for the rows run and their results |
 | Formal proofs, coverage, synthesis and layout | not on main yet |
+| `psb_fq_place.sv` is about 730 lines | above the 600-line split guideline; the completion engine belongs in its own module |
