@@ -98,9 +98,11 @@ module psb_fence
     end
   end
 
-  assign o_adm_ready = open_r;
-  assign o_cmp_ready = cmp_ready_r;
-  assign o_abn_ready = swept_r;
+  // The host readies are registers that clear only at the reset edge, so
+  // they are gated to stay low in the first cycle of reset too.
+  assign o_adm_ready = i_rst_n && open_r;
+  assign o_cmp_ready = i_rst_n && cmp_ready_r;
+  assign o_abn_ready = i_rst_n && swept_r;
   assign o_closed    = !open_r;
 
   // -------------------------------------------------------------------------

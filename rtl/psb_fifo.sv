@@ -26,8 +26,10 @@ module psb_fifo #(
   logic push;
   logic pop;
 
-  assign o_push_ready = (count_r != COUNT_W'(DEPTH));
-  assign o_pop_valid  = (count_r != '0);
+  // Both handshakes are low from the first cycle of reset, before count_r
+  // has cleared.
+  assign o_push_ready = i_rst_n && (count_r != COUNT_W'(DEPTH));
+  assign o_pop_valid  = i_rst_n && (count_r != '0);
   assign o_pop_data   = slot_r[head_r];
   assign o_count      = count_r;
   assign push         = i_push_valid && o_push_ready;
