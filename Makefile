@@ -22,6 +22,7 @@ all: lint elab test
 
 -include $(wildcard dv/*/*.mk)
 -include $(wildcard model/*.mk)
+-include $(wildcard formal/*.mk)
 
 # lint: Verilator -Wall and slang on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
