@@ -28,12 +28,12 @@ where the Yosys front end takes most of them.
 ================ ====================== ============= =========== ====== ======
 Target           Unit and size          Engine        Kind        Time   Result
 ================ ====================== ============= =========== ====== ======
-``fence-safety`` ``psb_fence``, 4 tags  smtbmc yices  full, k=4   7 s    pass
-``fence-flow``   ``psb_fence``, 4 tags  smtbmc yices  full, k=14  72 s   pass
-``fence-reset``  ``psb_fence``, 4 tags  smtbmc yices  BMC, 8      3 s    fail
-``fence-cover``  ``psb_fence``, 4 tags  smtbmc yices  cover, 24   8 s    pass
-``wcq-lists``    ``psb_wcq``, 4 entries smtbmc yices  full, k=4   73 s   pass
-``wcq-cover``    ``psb_wcq``, 4 entries smtbmc yices  cover, 30   82 s   pass
+``fence-safety`` ``psb_fence``, 4 tags  smtbmc yices  full, k=4   8 s    pass
+``fence-flow``   ``psb_fence``, 4 tags  smtbmc yices  full, k=14  94 s   pass
+``fence-reset``  ``psb_fence``, 4 tags  smtbmc yices  BMC, 8      4 s    pass
+``fence-cover``  ``psb_fence``, 4 tags  smtbmc yices  cover, 24   12 s   pass
+``wcq-lists``    ``psb_wcq``, 4 entries smtbmc yices  full, k=4   91 s   pass
+``wcq-cover``    ``psb_wcq``, 4 entries smtbmc yices  cover, 30   76 s   pass
 ``ckpt-seal``    ``psb_ckpt``, 64       smtbmc yices  full, k=4   4 s    pass
                  entries, 128 pages
 ``ckpt-cover``   ``psb_ckpt``, 64       smtbmc yices  cover, 40   19 s   pass
@@ -167,21 +167,15 @@ completes the seal only after its payload has been streamed. ``i_fq_idle``,
 first cycle and may come again at any cycle, and the configuration is taken
 again while it is held.
 
-Known failure
--------------
+Fault found
+-----------
 
-``fence-reset`` fails, and so does the second fence run of ``formal-sim``,
-which resets under traffic. The fence's host readies are flops that clear at
-the clock edge, so they stay high for the first cycle of a reset.
-
-=========== ==================================================================
-Stimulus    After reset, ``i_unfence`` in cycle 1, then ``i_rst_n`` low in
-            cycle 2.
-Expected    ``o_adm_ready``, ``o_cmp_ready`` and ``o_abn_ready`` low while
-            ``i_rst_n`` is low (interface specification, Clock and reset).
-Seen        ``o_cmp_ready`` and ``o_abn_ready`` high in cycle 2, and
-            ``o_adm_ready`` too when admission was open.
-=========== ==================================================================
+``fence-reset`` found that the fence's host readies, which are flops that
+clear at the clock edge, stayed high for the first cycle of a reset. After
+reset, ``i_unfence`` in cycle 1 and ``i_rst_n`` low in cycle 2 left
+``o_cmp_ready`` and ``o_abn_ready`` high in cycle 2, and ``o_adm_ready`` too
+when admission was open. The readies are now gated with ``i_rst_n``, and the
+target passes.
 
 What is not proven
 ------------------

@@ -64,7 +64,13 @@ make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys elaboration checks on both builds
 make test      # unit and top-level tests
 make model     # Murphi models (outside CI)
+make formal    # SymbiYosys proofs at small sizes (outside CI)
+make mutants   # mutation rows of the units listed in MUTANT_UNITS
 ```
+
+CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
+(`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
+formal` and `make mutants-all` run outside it because of their run time.
 
 ## Measured results
 
@@ -84,6 +90,7 @@ fixed seeds that target uses.
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
 | Small dump, 40 entries (14 pages) | none | sealed 37,802 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 132,732 cycles after the line dropped | `top-large_dump` |
+| Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600 | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
 | Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 24 of 24 points agreed in a partial run, the full 2,000 were not run | `power-cut` (outside `make test`) |
 
@@ -99,5 +106,5 @@ target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 | Capacitor health test | not built, `o_cap_load` stays low |
 | Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
 | Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
-| Formal proofs, coverage, synthesis and layout | not on main yet |
+| Coverage, synthesis and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI |
 | `psb_fq_place.sv` is about 730 lines | above the 600-line split guideline; the completion engine belongs in its own module |
