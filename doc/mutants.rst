@@ -124,7 +124,8 @@ In the first, only the rows of regs, bchenc, bchdec and wcq could run,
 because the top-level tests of the other units still failed on the
 unmodified design. The second was stopped after seven rows to free the
 machine, and three of its rows timed out because the machine was loaded.
-These are all the results so far.
+A third run, ``make mutants`` as CI runs it, took the seven rows of bchenc,
+bchdec, wcq and regs and killed all seven. These are all the results so far.
 
 ===== ======= ======================== ===== ======== ==================== ========================
 Row   Unit    File                     Line  Kind     Test                 Result
@@ -136,7 +137,7 @@ m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       time-
 m05   fence   psb_fence.sv             169   data     top-fence_cases      killed
 m06   fq      psb_fq_place.sv          588   control  top-all_classes      killed
 m07   fq      psb_fq_die.sv            88    data     top-all_classes      survived
-m13   regs    psb_regs_cfg.sv          289   data     top-smoke_dump       survived (first run)
+m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed (CI run)
 m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
 m22   wcq     psb_wcq.sv               253   data     test-wcq             killed
 m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
@@ -150,11 +151,12 @@ codewords, and the bchenc row trips the skid buffer assertion. In regs, m26
 leaves a command busy and m29 holds the event block in reset, which trips
 its interrupt assertion.
 
-Row m13 survived ``top-smoke_dump``. It turns the pages-per-block range check
-into ``(i_wdata == '0) && (i_wdata > ...)``, which is never true, so a write
-of 0 or of more than the largest block would be taken. The change is not
-equivalent, and ``top-regs_cases``, which writes both values and expects
-PSLVERR with the old value kept, is now its test.
+Row m13 survived ``top-smoke_dump`` in the first run. It turns the
+pages-per-block range check into ``(i_wdata == '0) && (i_wdata > ...)``,
+which is never true, so a write of 0 or of more than the largest block would
+be taken. The change is not equivalent. ``top-regs_cases``, which writes both
+values and expects PSLVERR with the old value kept, is now its test and kills
+it.
 
 Row m07 survived ``top-all_classes``. It turns the enabled-die condition into
 ``chan_enable[CHAN] && DIE < DIES || DIE < dies``, which differs only when a
