@@ -302,6 +302,44 @@ endtask
 
 // Tests
 
+// One class over one channel: only channel 0 and its dies 0 and 1 are
+// enabled, and both reserve blocks sit there
+task automatic test_one_channel();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned fault_at;
+
+  default_config();
+  bring_up();
+  write_config();
+  flash_chan_enable = 16'h0001;
+  flash_dies = 2;
+  u_apb.write(REG_CHAN_ENABLE, 32'h1);
+  u_apb.write(REG_DIES, 2);
+  load_pool();
+  u_apb.write(pool_reserve_addr(1), 32'h8000_0000 | (0 << 16) | (0 << 12) | 901);
+  pool_allowed[{4'd0, 2'd0, 12'd901}] = 1;
+  cfg.pool_pages = 2 * pool_blocks * pages_per_block;
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0400);
+  wait_sweep();
+  arm();
+
+  write_entries(24, 0, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+
+  fault_at = cycle;
+  u_pmic.power_fail(2'b01);
+  wait_irq(1500000);
+  $display("[%0d] one channel: sealed %0d cycles after the line dropped", cycle, cycle - fault_at);
+
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  tb_check::check_dump(dump);
+  check_dump_registers(dump);
+  if (seals_checked != 1) tb_error($sformatf("%0d seals seen on the channels", seals_checked));
+endtask
+
 task automatic test_smoke_dump();
   int used[$];
   model_entry_t entries[$];

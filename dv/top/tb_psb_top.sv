@@ -582,6 +582,7 @@ module tb_psb_top;
   // routine per test rather than one routine holding every test
   string known_tests[] = '{
       "smoke_dump",
+      "one_channel",
       "all_classes",
       "dram_error",
       "two_dumps",
@@ -639,6 +640,7 @@ module tb_psb_top;
   end
 
   `PSB_TEST(smoke_dump)
+  `PSB_TEST(one_channel)
   `PSB_TEST(all_classes)
   `PSB_TEST(dram_error)
   `PSB_TEST(two_dumps)

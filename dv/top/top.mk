@@ -17,7 +17,7 @@ TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
 top_rtl = $(if $(wildcard $(RTL)/psb_$(1).f),-F $(RTL)/psb_$(1).f,$(TOP_PKGS) \
 	$(filter-out $(TOP_PKGS),$(wildcard $(RTL)/*.sv)))
 
-TOP_SMALL_TESTS := smoke_dump all_classes dram_error two_dumps fence_latency glitch fence_cases \
+TOP_SMALL_TESTS := smoke_dump one_channel all_classes dram_error two_dumps fence_latency glitch fence_cases \
 	flush_at_fence reset_cases energy
 TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump resume_failed_copy \
 	resume_stop resume_unplaced
@@ -67,6 +67,9 @@ top-model-check: $(TOP_BUILD)/model/Vtb_psb_model $(TOP_BUILD)/model_vectors.txt
 
 top-smoke_dump: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,smoke_dump,small,11,+timeout=1500000)
+
+top-one_channel: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,one_channel,small,29,+timeout=2000000)
 
 top-all_classes: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,all_classes,small,12,+timeout=6000000)
