@@ -40,7 +40,8 @@ it most: ``top-fence_latency`` for pwrmon, ``top-fence_cases`` for fence,
 ``top-dram_error`` for rdma, ``top-resume_damage`` for resume,
 ``top-smoke_dump`` for regs and ``top-all_classes`` for seq, fq and ckpt.
 Row m13 was moved to ``top-regs_cases`` once that test existed, because no
-other test writes an out-of-range ``PAGES_PER_BLOCK``.
+other test writes an out-of-range ``PAGES_PER_BLOCK``, and row m07 to
+``top-one_channel``, the only test with a disabled channel.
 
 Candidate lines
 ---------------
@@ -136,7 +137,7 @@ m03   resume  psb_resume_scan.sv       591   data     top-resume_damage    time-
 m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       time-out
 m05   fence   psb_fence.sv             169   data     top-fence_cases      killed
 m06   fq      psb_fq_place.sv          588   control  top-all_classes      killed
-m07   fq      psb_fq_die.sv            88    data     top-all_classes      survived
+m07   fq      psb_fq_die.sv            88    data     top-one_channel      killed (alone)
 m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed (CI run)
 m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
 m22   wcq     psb_wcq.sv               253   data     test-wcq             killed
@@ -160,8 +161,9 @@ it.
 
 Row m07 survived ``top-all_classes``. It turns the enabled-die condition into
 ``chan_enable[CHAN] && DIE < DIES || DIE < dies``, which differs only when a
-channel is disabled. No top-level test disables a channel yet, so the row
-needs a test with a disabled channel. It is not equivalent.
+channel is disabled, and no test disabled one. Its test is now
+``top-one_channel``, which enables one channel with two dies, and a run of
+the row alone killed it.
 
 Since the draw, ``psb_fq_place.sv`` was reworked, so rows m06 and m24 may
 find their old text on another line, which the script follows, or report

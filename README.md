@@ -102,7 +102,7 @@ target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 | Item | Reason |
 |---|---|
 | Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
-| Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In a partial run m05 and m06 were killed, m07 survived and m02 to m04 timed out (`doc/mutants.rst`) |
+| Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
 | Capacitor health test | not built, `o_cap_load` stays low |
 | Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
 | Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
