@@ -230,11 +230,14 @@ status and interrupt).
 Energy rule
 ~~~~~~~~~~~
 
-At DRAIN start the sequencer loads the running budget
-``B = max(E - ENERGY_RESERVE, 0)`` once, from the estimate at that cycle.
-Entries are decided one at a time in drain order. With ``e = ENERGY_PER_ENTRY``
-and ``F`` the energy of entries marked dump whose pages have not completed,
-an entry is dumped when ``B >= e`` and ``E_now - ENERGY_RESERVE - F >= e``
+With ``e = ENERGY_PER_ENTRY`` the reserve is
+``R = ENERGY_RESERVE + 4 * TAG_PAGES * e``, so the tag pages are charged
+like full data pages and ``ENERGY_RESERVE`` covers the journal, bitmap and
+seal pages. At DRAIN start the sequencer loads the running budget
+``B = max(E - R, 0)`` once, from the estimate at that cycle. Entries are
+decided one at a time in drain order. With ``F`` the energy of entries
+marked dump whose pages have not completed, an entry is dumped when
+``B >= e`` and ``E_now - R - F >= e``
 (computed without wrap, negative meaning fail) and no earlier entry of this
 dump was skipped for energy and the DRAIN budget has not expired. A dumped
 entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``. The first entry that
@@ -250,8 +253,55 @@ journal, a page that could not be placed, or when the seal itself failed. A
 fault qualified in SEALED or IDLE after an incomplete dump, and before the
 next ARM, starts a repeat dump: the sequence runs from SHED with generation
 ``previous + 1``, continuing in the pool space left. A power return before
-DRAIN aborts it back to the mode it started from. A fault in SEALED or IDLE
-after a complete dump starts nothing.
+DRAIN aborts it back to the mode it started from, and the generation is not
+used. A fault in SEALED or IDLE after a complete dump starts nothing.
+
+A repeat dump never writes an entry again that the dump before it holds.
+It extends that dump instead, so the data of both generations stays part of
+one result and a repeat dump with little energy left cannot displace a more
+complete one. We call the dumps since the last ARM a *chain*, and the seal of
+each dump in it describes the whole chain up to that dump:
+
+* *Inheritance.* At the freeze of a repeat dump every entry that the
+  previous seal marks persisted or poisoned is *inherited*. When the drain
+  walks an inherited entry it keeps that status, takes no page slot, is not
+  charged by the energy rule and never cuts the class. Entries that the
+  previous seal marks skipped are decided by the energy rule as usual.
+  Inherited entries that are no longer listed at this freeze (their flush
+  finished in IDLE) get status 0.
+* *Numbering.* Let D be the number of data page sequence numbers of the
+  previous dump, that is the sequence number of its first journal, bitmap,
+  tag or seal page. The previous dump's data pages 0 to D - 1 stay part of
+  the chain with their generations and CRCs, and the repeat dump numbers its
+  own pages from D on. The previous dump's journal, bitmap, tag and seal
+  pages are not part of the chain, because the repeat dump writes its own
+  journal, bitmap and tag pages from the state at its own freeze (flush done
+  events in IDLE may have added journal records).
+* *Links.* The seal lists the chain as up to ``CHAIN_LINKS`` = 4 links, each
+  the first sequence number and the generation of one dump. Link 0 starts at
+  0 with the generation of the first dump after ARM. The sealing dump's own
+  link starts at its D. A previous link that ends up with no pages (its
+  dump issued no data page) is replaced by the new link, so first sequence
+  numbers strictly increase. Page s belongs to the last link whose first
+  sequence number is at most s, and its trailer carries that link's
+  generation.
+* *Limit.* A repeat dump that would need a fifth link does not start. The
+  fault then only logs ``REPEAT_REFUSED``, and the chain stays as sealed.
+
+Every other rule of a dump holds unchanged for a repeat dump. A second fault
+during the repeat dump changes nothing after DRAIN, as for any dump. The
+previous dump's data pages had all completed or been given up before its
+seal was written, so the no-seal-before-completion rule holds for the
+inherited pages.
+
+For example, dump G persists entries 0 to 899 in data pages 0 to 224,
+skips entries 900 to 1,999 for energy and seals with N = 260. Power returns
+and a second fault starts dump G + 1 with D = 225. Entries 0 to 899 are
+inherited, G + 1 dumps entries 900 to 1,299 in pages 225 to 324 before its
+own energy cut, then writes its journal, bitmap and tag pages from 325 on,
+and its seal lists two links, (0, G) and (225, G + 1). Resume takes G + 1
+and reports pages 0 to 224 from G and the rest from G + 1. A third fault
+starts G + 2 with D = 325 and three links.
 
 Host interface and the fence
 ----------------------------
@@ -329,7 +379,9 @@ Pages
 -----
 
 A dump is a sequence of pages numbered 0 to N in issue order: data pages,
-then journal pages, then bitmap pages, and the seal last with number N. Each
+then journal pages, bitmap pages and tag pages, and the seal last with
+number N. A repeat dump starts its numbering after the data pages that it
+inherits (see Repeat dump). Each
 page is 2,132 beats: 16 chunk codewords (128 payload beats and 4 parity beats
 each) and a 20-beat trailer codeword (16 header words and 4 parity beats).
 
@@ -379,6 +431,8 @@ bitmap             3         bitmap bytes from     offset in the bitmap, valid
                              the offset            length, no slots
 seal               4         seal payload          sequence number N, valid length
                                                    16,384, no slots
+tag                5         host tags of 1,024    offset 16,384j in the tag table,
+                             entries               valid length 16,384, no slots
 ================== ========= ===================== ===================================
 
 Data pages hold four dumped entries each, in drain order, and the last data
@@ -399,6 +453,22 @@ of 1 KiB, at most 64 KiB). When ``JOURNAL_BUDGET`` cycles of the JOURNAL
 phase pass, no further journal page is issued and the journal is marked
 truncated (journal time-out event), but bitmap pages are still written.
 
+Tag pages
+~~~~~~~~~
+
+Every dump writes ``TAG_PAGES = ENTRIES / 1,024`` tag pages (8 in the large
+build, 2 in the small), so that the host tag of every entry that the seal
+marks skipped or poisoned is on flash before the seal. Tag page j holds
+entries 1,024j to 1,024j + 1,023. For entry e = 1,024j + i, payload beat 2i
+is its host tag and beat 2i + 1 holds its stamp in [31:0] and a one in [32],
+both as they stand in wcq at the freeze. Both beats are zero when the entry
+is not listed at the freeze. The tag pages do not depend on any entry's
+final status, so they are issued right after the bitmap pages. A tag page
+that is not placed is recorded in the not-placed bits and makes the dump
+incomplete. Firmware matches the tags with the seal's entry status, so it
+can fail reads of the host addresses whose newest write was skipped or
+poisoned instead of returning older data.
+
 Seal payload
 ~~~~~~~~~~~~
 
@@ -409,7 +479,8 @@ Words                             Contents
 ================================= =====================================================
 0                                 [31:0] ``SEAL_MAGIC`` 0x4C414553, [63:32] generation
 1                                 [31:0] N, [32] journal truncated, [33] repeat dump,
-                                  [34] some page not placed
+                                  [34] some page not placed, [37:35] link count L,
+                                  1 to 4
 2                                 [31:0] journal bytes dumped, [63:32] bitmap bytes
 3                                 [31:0] ``ENTRIES``, [63:32] persisted count
 4                                 [31:0] skipped count, [63:32] poisoned count
@@ -421,14 +492,19 @@ Words                             Contents
                                   of word 1,160 + e/32
 1,416 to 1,451                    bit i%64 of word 1,416 + i/64 is set when page i
                                   was never placed
-1,452 to 2,047                    zero
+1,452 to 1,455                    link k < L: [31:0] first sequence number,
+                                  [63:32] generation. Zero for k >= L
+1,456 to 2,047                    zero
 ================================= =====================================================
 
 Entry status codes: 0 not acknowledged (not listed at the freeze), 1
-persisted, 2 skipped, 3 poisoned. A page that still fails after 3 retargets
-is *not placed*. Its data entries become skipped, a journal page not placed
-marks the journal truncated, and a bitmap page not placed is only recorded in
-the bitmap of word 1,416 onward.
+persisted, 2 skipped, 3 poisoned. In a repeat dump the codes cover the whole
+chain, so a persisted entry may be held by a page of an earlier link. The
+counts of words 3 and 4 are counts of these codes. A page that still fails
+after 3 retargets is *not placed*. Its data entries become skipped, a journal
+page not placed marks the journal truncated, and a bitmap or tag page not
+placed is only recorded in the bits of word 1,416 onward. Not-placed bits of
+inherited data pages are carried into the repeat dump's seal.
 
 Every acknowledged entry listed at the freeze has exactly one status of 1, 2
 or 3, and every other entry has status 0.
@@ -439,10 +515,14 @@ Space
 The pool (``registers.rst``) lists, per die, the pre-erased blocks in the
 order they are used, plus up to four reserve blocks that only retargets and
 the seal use. A data page is issued only while the pool pages left, minus the
-pages already committed to queued jobs, exceed the journal pages, bitmap
-pages and the seal still to come. When that fails the remaining dump entries
-are skipped (pool-exhausted event), and the journal, bitmap and seal are still
-written. The entries of a data page dropped this way stay counted in the
+pages already committed to queued jobs, exceed the journal, bitmap and tag
+pages and the seal still to come, and while the sequence numbers left below
+``MAX_PAGES`` cover the same pages. When that fails the remaining dump
+entries are skipped (pool-exhausted event), and the journal, bitmap, tag
+pages and seal are still written. ARM is refused with ``EMPTY_POOL`` when
+the ordinary pool pages (every die's ``POOL_COUNT`` times
+``PAGES_PER_BLOCK``, over the enabled channels and dies) are fewer than
+``TAG_PAGES`` + 1, so the tag pages always have room. The entries of a data page dropped this way stay counted in the
 in-flight energy F of the energy rule, which can only add a class-cut event,
 because every later entry is skipped for space anyway.
 
@@ -489,13 +569,19 @@ The candidate is G first. Its seal copies are read in full, in scan order,
 until one passes: every codeword decodes, the header magic and CRC are good,
 the type is seal, the generation is the candidate's, the payload CRC after
 correction equals the header's, and the payload's seal magic, generation and
-N are good. A copy that fails is counted and the next one is tried. The
+N are good, and its links are well formed: L from 1 to 4, link 0 starts at
+0, first sequence numbers strictly increase and stay at or below N,
+generations strictly increase, and link L - 1 has the candidate's
+generation. A copy that fails is counted and the next one is tried. The
 passing copy's page CRC list and not-placed bits are loaded.
 
 Pass 2 clears the page table and walks the scan list again, reading trailers.
-For each accepted trailer of the candidate generation that is not a seal,
-with sequence number s below N, whose page is not found yet and not flagged
-not placed, the page is read in full. If every chunk decodes and the payload
+For each accepted trailer that is not a seal, with sequence number s below
+N, whose generation is the one that the candidate's links give for s, whose
+page is not found yet and not flagged not placed, the page is read in full.
+Pages of the chain's earlier links are found this way in the same walk. A
+trailer whose generation does not match its link is skipped like any other
+stale page. If every chunk decodes and the payload
 CRC after correction equals the seal's CRC for s, its address is recorded.
 Otherwise the copy is counted as a conflicting duplicate and never used.
 Later copies of a page already found are ignored. The candidate is good when
@@ -530,5 +616,10 @@ headers, stale generations, conflicting duplicates, failed seal copies and
 uncorrectable chunks in pass 2.
 
 The manifest has N + 1 entries, one per sequence number, each with a valid
-bit, the page type and the flash address. Pages flagged not placed are not
-valid. Entry N is the seal copy used. The layout is in ``registers.rst``.
+bit, the page type, an earlier-link bit set for pages of a link other than
+the last, and the flash address. Pages flagged not placed are not valid.
+Entry N is the seal copy used. Firmware reads the seal through entry N for
+the entry status and the links, and the tag pages through their entries.
+A fall-back candidate is a whole chain of its own, so when the newest seal
+of a chain is damaged, the seal before it still reaches every page of the
+earlier links. The layout is in ``registers.rst``.

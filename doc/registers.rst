@@ -133,6 +133,10 @@ Offset   Name                      Access Reset      Contents
                                                      [3] busy, [7:4] seal copies tried
 0x064    ``RESUME_GENERATION``     RO     0x00000000 [31:0] chosen generation
 0x068    ``RESUME_PAGES``          RO     0x00000000 [12:0] N + 1 of the chosen generation
+0x06C    ``DUMP_GENERATION``       RO     0x00000000 [31:0] generation of the last dump
+                                                     started, repeat dumps included
+0x070    ``DUMP_LINKS``            RO     0x00000000 [2:0] links of the last dump's chain,
+                                                     [28:16] its first sequence number
 0x080    ``RESUME_COUNTER0``       RO     0x00000000 [15:0] erased pages
 0x084    ``RESUME_COUNTER1``       RO     0x00000000 [15:0] uncorrectable trailers
 0x088    ``RESUME_COUNTER2``       RO     0x00000000 [15:0] magic or header CRC failures
@@ -203,7 +207,8 @@ e  Event                    e  Event
 10 ``SEALED``               24 ``REPEAT_DUMP``
 11 ``SEAL_FAIL``            25 ``JOURNAL_TRUNC``
 12 ``DRAM_ERROR``           26 ``PAGE_UNPLACED``
-13 ``PROG_FAIL``            27 to 31 unused, read zero
+13 ``PROG_FAIL``            27 ``REPEAT_REFUSED``
+\                            28 to 31 unused, read zero
 == ======================== == ========================
 
 The interrupt sources are a subset of the events and keep the event's bit
@@ -337,6 +342,9 @@ Code Status           Meaning
 A typical ARM after reset loads the pool through the pool window, sets
 ``GENERATION``, writes 0 to ``CMD`` and polls ``CMD_STATUS`` until bit 31
 is clear. A read of 0x00000000 then means the block is armed.
+Repeat dumps take generations above ``GENERATION`` on their own, so the next
+ARM must use a generation above ``DUMP_GENERATION`` and above every
+generation still on flash.
 
 Pool window
 -----------
@@ -375,7 +383,8 @@ Window word                  Contents
                              [11:0] block. ``SCAN_COUNT`` entries are used, in
                              order. Writes while resume is busy are ignored.
 4096 + i, i < ``MAX_PAGES``  manifest entry for sequence number i of the chosen
-                             generation: [31] valid, [30:28] page type, [26:0]
+                             generation: [31] valid, [30:28] page type, [27] page of
+                             an earlier link of the chain, [26:0]
                              flash address (``flash_addr_t``: [26:23] channel,
                              [22:21] die, [20:9] block, [8:0] page). Entries above
                              N and pages flagged not placed read as zero. Entry N
