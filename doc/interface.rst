@@ -153,7 +153,142 @@ estimate holds its value, ``STALE`` is set and a stale event is logged. The
 next sample clears it. The latency from a sample to the estimate is at most 8
 cycles.
 
-The capacitor health test is not built yet, and ``o_cap_load`` stays low.
+Capacitor health test
+~~~~~~~~~~~~~~~~~~~~~
+
+The hold-up capacitors lose capacitance as they age, so the power monitor
+measures it now and then. It takes a voltage reading, draws a programmed
+current from the bank for a programmed time through the PMIC's test load
+(``o_cap_load`` high), takes a second reading after the voltage has settled,
+and estimates ``C = I t / dV``. Firmware reads the result in ``HEALTH_CAP``
+and decides what to do with it. The test never changes ``CAP_COEFF``, and the
+energy estimate simply follows the bank voltage, which dips while the test
+draws on it.
+
+We take both readings from the median-of-five output, not from the IIR
+filter. Let ``m(c)`` be the median of the five latest samples strobed in
+cycle c - 3 or earlier, which is the value the filter takes in. The median
+follows a step in the voltage after three samples. The filter would need
+many more, and because its shift truncates, it can stay up to
+``2^IIR_SHIFT - 1`` codes below a level that it approaches from below, which
+would bias ``dV``. The filter's lag therefore plays no part in the test, and
+only the median's three samples have to be waited out (see ``HEALTH_SETTLE``
+below).
+
+Sequence
+^^^^^^^^
+
+Let S be the first cycle of a test, P = ``HEALTH_PULSE`` and T =
+``HEALTH_SETTLE``, and let ``E2 = S + max(P + T, 1)``.
+
+#. The first reading is ``V1 = m(S - 1)``.
+#. ``o_cap_load`` is high in cycles S to S + P - 1, exactly P cycles. With
+   P = 0 it stays low and the test runs on without a load.
+#. The second reading is ``V2 = m(E2 - 1)``, taken T cycles after the load
+   drops.
+#. With ``dV = V1 - V2``, a test with ``dV <= 0`` is discarded in cycle
+   E2 + 1. Otherwise a restoring divider (one quotient bit a cycle) computes
+   the quotient below, and the result is given in cycle E2 + 18.
+
+``HEALTH_BUSY`` in ``STATUS`` (``u_top.health_busy``) is high from cycle S
+to the cycle before the result. ``HEALTH_PULSE``, ``HEALTH_SETTLE``,
+``HEALTH_CURRENT``, ``CAP_MIN``, ``CAP_MAX`` and ``CAP_ALARM`` are taken as
+they stand in cycle S - 1. A write in IDLE during a test applies to the next
+one.
+
+Result
+^^^^^^
+
+The capacitance is
+
+   ``Q = floor(HEALTH_CURRENT * HEALTH_PULSE / dV)``
+
+computed exactly, with a 32-bit product and the quotient truncated. Its unit
+is the current code of ``HEALTH_CURRENT`` times one clock cycle per voltage
+sample code. How the current code maps to amperes is set by the PMIC's test
+load and is firmware's business.
+
+============= ================================================ ======================== ================
+Outcome       Condition                                        Events                   ``HEALTH_CAP``
+============= ================================================ ======================== ================
+kept          ``dV > 0``, ``Q <= 0xFFFF`` and                  ``HEALTH_DONE`` (21),    [15:0] = Q,
+              ``CAP_MIN <= Q <= CAP_MAX``                      and ``HEALTH_ALARM``     [31] set
+                                                               (23) when
+                                                               ``Q < CAP_ALARM``
+discarded     ``dV <= 0``, or Q above 0xFFFF, below            ``HEALTH_DISCARD`` (22)  unchanged
+              ``CAP_MIN`` or above ``CAP_MAX``
+aborted       see below                                        none                     unchanged
+============= ================================================ ======================== ================
+
+The events pulse in the result cycle, and ``HEALTH_CAP`` shows the new value
+from the next cycle. ``HEALTH_ALARM`` is an interrupt source. So
+``EVENT_COUNT21`` and ``EVENT_COUNT22`` count the tests that ran to the end,
+and an aborted test is counted as neither.
+
+To check the result, a testbench models the bank as a capacitance C in the
+same units: each cycle in which ``o_cap_load`` is high lowers the bank by
+``HEALTH_CURRENT / C`` codes, so the pulse lowers it by
+``x = HEALTH_CURRENT * P / C`` codes. The samples are the bank voltage
+quantized to codes, and the model expects the formula above applied to the
+two medians. For example, a flat level of 3,000 codes, ``HEALTH_CURRENT`` =
+256, P = 256 and C = 1,024 give x = 64, ``V2`` = 2,936 and ``HEALTH_CAP`` =
+65,536 / 64 = 1,024. When the model truncates (or rounds) both readings to
+codes the same way, ``dV`` is within one code of x, so for x > 1 a kept
+result differs from C by at most ``C / (x - 1) + 1``.
+
+The second reading sees the bank after the pulse only if three samples are
+strobed in cycles S + P to E2 - 4. With a sample every p cycles this needs
+``HEALTH_SETTLE >= 3p + 3``, and the reset value 64 covers p up to 20. The
+bank must not be recharged until T cycles after ``o_cap_load`` falls (a
+PMIC holds its charger off for the test). Firmware also sizes the pulse so
+that the droop stays clear of the power-good thresholds. A fault that the
+test brings on is qualified and handled like any other, and it ends the
+test.
+
+Scheduling
+^^^^^^^^^^
+
+The test is *allowed* in a cycle when all of these hold:
+
+* the mode is IDLE or ARMED,
+* power is qualified good (``PWR_OK``) and no fault is being qualified,
+* five samples have arrived since reset, and ``STALE`` is low.
+
+A test starts after ``HEALTH_INTERVAL`` consecutive cycles in which it was
+allowed and no test was running, so S is the cycle after the last of them.
+The count restarts when a cycle is not allowed and when a test starts, so
+the next test starts ``HEALTH_INTERVAL`` cycles after the result cycle. A
+``HEALTH_INTERVAL`` of zero starts no test, and a test already running
+finishes. A new interval applies to the count already reached, and a count
+already at or past it starts a test in the next cycle.
+
+From FENCE to SEALED the bank's charge belongs to the dump, so no test runs.
+RESUME is the one firmware command that runs for long, and it is left out
+as well: the scan usually runs right after power-up while the PMIC may
+still be charging the bank, which would spoil ``dV``. The other commands
+need no interlock. ARM checks power good, the configuration and the pool,
+none of which the test changes, and a test keeps running when an accepted
+ARM takes the mode from IDLE to ARMED. RELEASE is given only in SEALED,
+where no test runs. A command write and its one-cycle evaluation
+(``CMD_STATUS.BUSY``) neither hold off nor end a test.
+
+Aborts
+^^^^^^
+
+A test ends at once, with no event and no result, when:
+
+* a fault is qualified. ``o_cap_load`` is low in the cycle in which
+  ``u_top.pwr_fault`` pulses and after it.
+* the test stops being allowed for another reason (the mode in
+  ``u_top.mode`` leaves IDLE and ARMED, or ``STALE`` sets). If cycle c is
+  the first such cycle, ``o_cap_load`` is low from cycle c + 1.
+* ``i_rst_n`` is low. ``o_cap_load`` is low from the first cycle of reset,
+  and reset clears ``HEALTH_CAP`` and its valid bit.
+
+``HEALTH_BUSY`` falls together with ``o_cap_load``, and a result still in
+the divider is dropped. The test only reads the fault qualifier, so the
+qualification bound (edge t0 + W + 3) and the fence's closing within 3
+cycles of the fault pulse hold with the test running.
 
 Modes
 -----
