@@ -85,9 +85,10 @@ Register map
 ------------
 
 Access codes: RO read-only, RW read and write, W1C write one to clear, WC any
-write clears. Reset values marked with a build parameter follow the build
-(the small build has 8 channels and the large build 16). Every address in
-0x0000 to 0x0FFF that is not listed here is reserved and refused.
+write clears, RP read-only where a read pops an entry. Reset values marked
+with a build parameter follow the build (the small build has 8 channels and
+the large build 16). Every address in 0x0000 to 0x0FFF that is not listed
+here is reserved and refused.
 
 Identification and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,18 +179,29 @@ Events and interrupts
 Offset         Name                      Access Reset      Contents
 ============== ========================= ====== ========== ==================================
 0x0A0          ``EVENT_STATUS``          W1C    0x00000000 bit e set by event e
-0x0A4          ``IRQ_ENABLE``            RW     0x00000000 bit e enables interrupt source e
-0x0A8          ``IRQ_STATUS``            W1C    0x00000000 bit e set by event e, sources
-                                                           only
-0x0C0 to 0x0FC reserved                  none   none       event log, refused today
+0x0A4          ``IRQ_ENABLE``            RW     0x00000000 bit e enables the interrupt of
+                                                           event e
+0x0A8          ``IRQ_STATUS``            W1C    0x00000000 bit e set by event e
+0x0C0          ``LOG_STATUS``            RO     0x00000000 [6:0] entries in the event log,
+                                                           0 to 64
+0x0C4          ``LOG_DROPPED``           WC     0x00000000 [15:0] events dropped from the
+                                                           log, saturating at 0xFFFF
+0x0C8          ``LOG_CYCLE``             RO     0x00000000 [31:0] free-running cycle counter
+0x0D0          ``LOG_POP``               RP     0x00000000 [31] valid, [11:8] mode,
+                                                           [4:0] event code
+0x0D4          ``LOG_TIME``              RO     0x00000000 [31:0] timestamp of the entry
+                                                           popped last
+0x0D8          ``LOG_ARG``               RO     0x00000000 [31:0] argument of the entry
+                                                           popped last
 0x100 + 4e     ``EVENT_COUNTe``          WC     0x00000000 [15:0] pulses of event e, e from
                                                            0 to 31, saturating at 0xFFFF
 ============== ========================= ====== ========== ==================================
 
 Every unit reports events as one-cycle pulses, one bit per event. A pulse on
-event e sets bit e of ``EVENT_STATUS`` and adds one to ``EVENT_COUNTe``.
-Writing a one to a bit of ``EVENT_STATUS`` clears it, and any write to
-``EVENT_COUNTe`` sets it to zero.
+event e sets bit e of ``EVENT_STATUS`` and ``IRQ_STATUS``, adds one to
+``EVENT_COUNTe`` and is written to the event log. Writing a one to a bit of
+``EVENT_STATUS`` clears it, and any write to ``EVENT_COUNTe`` sets it to
+zero. The offsets 0x0CC and 0x0DC to 0x0FC are reserved.
 
 == ======================== == ========================
 e  Event                    e  Event
@@ -211,11 +223,13 @@ e  Event                    e  Event
 \                            28 to 31 unused, read zero
 == ======================== == ========================
 
-The interrupt sources are a subset of the events and keep the event's bit
-number: ``SEALED`` (10), ``SEAL_FAIL`` (11), ``CMD_REFUSED`` (18),
-``RESUME_DONE`` (19) and ``HEALTH_ALARM`` (23), mask 0x008C0C00. The other
-bits of ``IRQ_ENABLE`` and ``IRQ_STATUS`` read zero and ignore writes. A
-source pulse sets its ``IRQ_STATUS`` bit whether it is enabled or not, and
+Interrupts
+^^^^^^^^^^
+
+Every listed event (0 to 27) is an interrupt source and keeps its event bit
+number, so bits 27:0 of ``IRQ_ENABLE`` are writable (mask 0x0FFFFFFF). Bits
+31:28 of ``IRQ_ENABLE`` and ``IRQ_STATUS`` read zero and ignore writes. An
+event pulse sets its ``IRQ_STATUS`` bit whether it is enabled or not, and
 the bit stays set until firmware writes a one to it. The interrupt is a
 level,
 
@@ -223,7 +237,155 @@ level,
 
 registered, so ``o_irq`` follows the two registers one cycle later. An event
 pulse in cycle t sets ``IRQ_STATUS`` from cycle t + 1 and raises ``o_irq``
-in cycle t + 2 when the source is enabled.
+in cycle t + 2 when the event is enabled. The log itself raises no
+interrupt, so firmware that wants to drain it enables the events it cares
+about and pops until ``LOG_POP`` reads not valid.
+
+Event log
+^^^^^^^^^
+
+The event log is a FIFO of 64 entries held in a two-port RAM. Each entry
+holds what firmware needs to order and explain an event after the fact:
+
+========= ===== ===============================================================
+Field     Width Contents
+========= ===== ===============================================================
+code      5     event number e
+mode      4     ``STATUS.MODE`` in the pulse cycle
+timestamp 32    ``LOG_CYCLE`` in the pulse cycle
+argument  32    per event, table below, sampled in the pulse cycle
+========= ===== ===============================================================
+
+``LOG_CYCLE`` is a 32-bit counter that reads zero in the first cycle after
+reset and increases by one every cycle, wrapping after 2^32 cycles (about
+13.4 s at 320 MHz). Reading it gives firmware the present time on the same
+scale as the timestamps. The counter does not stop for anything but reset.
+
+Arguments
+^^^^^^^^^
+
+The argument is taken from state that the register map or the ports already
+show, and bits not listed are zero. "In the pulse cycle" means the value a
+register read whose setup cycle is the pulse cycle would return.
+
+== ======================== ===================================================
+e  Event                    Argument
+== ======================== ===================================================
+0  ``FAULT``                ``ENERGY`` in the pulse cycle
+1  ``RETURN``               ``ENERGY`` in the pulse cycle
+2  ``BOUNCE``               ``ENERGY`` in the pulse cycle
+3  ``STALE``                [11:0] ``VFILT``, the value the estimate is held at
+4  ``SHED_TIMEOUT``         [7:0] domains requested and not acknowledged,
+                            ``o_shed_req & ~i_shed_ack`` in the pulse cycle
+5  ``QUIESCE_TIMEOUT``      zero
+6  ``CLASS_CUT``            [12:0] entry index and [17:16] class of the entry
+                            that cut the dump
+7  ``DRAIN_TIMEOUT``        [12:0] ``DUMP_PAGES``, the pages issued so far
+8  ``JOURNAL_TIMEOUT``      [12:0] ``DUMP_PAGES``
+9  ``SEAL_TIMEOUT``         [12:0] ``DUMP_PAGES``
+10 ``SEALED``               [12:0] ``DUMP_PAGES``, which is N of the sealed dump
+11 ``SEAL_FAIL``            [12:0] ``DUMP_PAGES``, which is N of the dump
+12 ``DRAM_ERROR``           [3:0] AXI ID of the burst that returned the error,
+                            which is the lane number
+13 ``PROG_FAIL``            zero
+14 ``DIE_RETIRED``          zero
+15 ``POOL_EXHAUSTED``       [12:0] ``DUMP_PAGES``
+16 ``HOST_PROTOCOL``        zero
+17 ``FLUSH_PROTOCOL``       zero
+18 ``CMD_REFUSED``          [2:0] status and [5:4] command of the refused
+                            command, laid out as in ``CMD_STATUS``
+19 ``RESUME_DONE``          [7:0] ``RESUME_STATUS`` in the pulse cycle, which
+                            holds the result
+20 ``RESUME_STOPPED``       [7:0] ``RESUME_STATUS`` in the pulse cycle
+21 ``HEALTH_DONE``          [15:0] capacitance that this test reports, the value
+                            ``HEALTH_CAP`` shows after it
+22 ``HEALTH_DISCARD``       zero
+23 ``HEALTH_ALARM``         [15:0] capacitance that this test reports
+24 ``REPEAT_DUMP``          [12:0] ``DUMP_PAGES``, still N of the dump that the
+                            repeat dump extends, because its own freeze comes
+                            later
+25 ``JOURNAL_TRUNC``        [12:0] ``DUMP_PAGES``
+26 ``PAGE_UNPLACED``        [11:0] sequence number of the page not placed
+27 ``REPEAT_REFUSED``       zero
+== ======================== ===================================================
+
+The events with a zero argument carry nothing that the ports or registers
+show at the pulse. The program failure, for example, is tied to a die inside
+the flash queue, and firmware finds the page through ``PAGE_UNPLACED`` or
+the manifest.
+
+Logging order
+^^^^^^^^^^^^^
+
+A pulse of event e in cycle t is first held as *pending* with its mode,
+timestamp and argument of cycle t. Pending events enter the log one per
+cycle, in rounds. A round starts in a cycle when no round is running and at
+least one event is pending, and it takes every event pending at that moment.
+Its events enter the log by ascending event number, one per cycle, and
+events that pulse while a round runs wait for the next round. An event that
+enters the log in cycle u is counted in ``LOG_STATUS`` and can be popped
+from cycle u + 1 on. The earliest is u = t + 1, so a lone event pulsing in
+cycle t can be popped by a read whose setup cycle is t + 2.
+
+For example, a power return pulses ``RETURN`` and ``BOUNCE`` together in
+cycle t. The round starting in t + 1 logs ``RETURN`` in t + 1 and ``BOUNCE``
+in t + 2, and both carry timestamp t.
+
+A round holds at most 28 events, so every pending event enters the log, or
+is dropped, at most 55 cycles after its pulse. Events of one cycle always
+stay together in the order of their numbers.
+
+Dropped events
+^^^^^^^^^^^^^^
+
+No event is lost without being counted in ``LOG_DROPPED``. An event is
+dropped, and adds one, in two cases:
+
+* event e pulses while an earlier pulse of e is still pending, and that
+  earlier pulse does not leave the pending state (logged or dropped) in the
+  same cycle. The earlier pulse keeps its place, and the new one is
+  dropped.
+* a pending event enters the log while the log holds 64 entries and no pop
+  happens in the same cycle. The new entry is dropped, and the 64 entries
+  already logged are kept.
+
+We drop the newest entry rather than the oldest because the first events of
+an incident (the fault, the first time-out, the first failed program)
+explain the ones that follow, and a full log then holds the start of the
+story in order. ``EVENT_STATUS`` and ``EVENT_COUNTe`` still record every
+pulse, including dropped ones. Several drops in one cycle add their number
+at once, and every drop in cycle t shows in ``LOG_DROPPED`` from cycle
+t + 1.
+
+Popping an entry
+^^^^^^^^^^^^^^^^
+
+A read of ``LOG_POP`` (access code RP) removes the oldest entry and returns
+its code, its mode and a valid bit. In the same cycle the entry's timestamp
+and argument are copied into ``LOG_TIME`` and ``LOG_ARG``, which keep them
+until the next successful pop. Firmware therefore reads ``LOG_POP`` first
+and then ``LOG_TIME`` and ``LOG_ARG``, in either order. The pop happens at
+the clock edge that ends the setup cycle of the read, like every register
+update.
+
+A read of ``LOG_POP`` while the log is empty returns zero, with the valid
+bit clear, and changes nothing: ``LOG_TIME`` and ``LOG_ARG`` keep the entry
+popped before. A refused access to ``LOG_POP`` (misaligned, or a write)
+pops nothing.
+
+A typical drain loop reads ``LOG_POP`` until bit 31 reads zero, reading
+``LOG_TIME`` and ``LOG_ARG`` after every valid pop, and then reads and
+clears ``LOG_DROPPED``. A timestamp is older than the ``LOG_CYCLE`` read
+after it by ``LOG_CYCLE - timestamp`` modulo 2^32.
+
+Reset
+^^^^^
+
+A reset empties the log and drops every pending event without counting it.
+It clears ``LOG_DROPPED``, ``LOG_TIME``, ``LOG_ARG``, ``EVENT_STATUS``,
+``IRQ_ENABLE``, ``IRQ_STATUS`` and the event counters, and it restarts
+``LOG_CYCLE`` at zero. Like every register, the log is served from the first
+cycle after reset, and a ``LOG_POP`` read in that cycle returns zero.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -419,6 +581,15 @@ transfer and the rest of the block.
      - the new event wins and the bit stays set
    * - write to ``EVENT_COUNTe`` in the cycle event e pulses
      - the count becomes 1
+   * - ``LOG_POP`` read whose setup cycle meets an event entering the log
+     - both happen. The pop sees the log as it stood at the start of the
+       cycle, so a pop of an empty log reads empty and the new entry waits
+       for the next pop. A pop of a full log frees its place in the same
+       cycle, so the new entry is taken and nothing is dropped.
+   * - write to ``LOG_DROPPED`` in a cycle with drops
+     - the count becomes the number of drops of that cycle
+   * - pulse of event e in the cycle its pending pulse enters the log
+     - the new pulse becomes pending and nothing is dropped
    * - window access while the unit is busy
      - PREADY stays low until the unit accepts the request and answers it
    * - journal pointer write in the cycle of the freeze

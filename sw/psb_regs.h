@@ -54,6 +54,8 @@
 #define PSB_REG_RESUME_STATUS     0x0060u
 #define PSB_REG_RESUME_GENERATION 0x0064u
 #define PSB_REG_RESUME_PAGES      0x0068u
+#define PSB_REG_DUMP_GENERATION   0x006Cu
+#define PSB_REG_DUMP_LINKS        0x0070u
 #define PSB_REG_RESUME_COUNTER(i) (0x0080u + 4u * (i))
 
 #define PSB_STATUS_MODE_SHIFT   0
@@ -88,6 +90,10 @@
 #define PSB_RESUME_PAGES_MASK   0x00001FFFu
 #define PSB_RESUME_COUNTER_MASK 0x0000FFFFu
 
+#define PSB_DUMP_LINKS_COUNT_MASK  0x00000007u
+#define PSB_DUMP_LINKS_FIRST_SHIFT 16
+#define PSB_DUMP_LINKS_FIRST_MASK  0x1FFF0000u
+
 /* Resume counters, by index */
 #define PSB_RESUME_CNT_ERASED          0
 #define PSB_RESUME_CNT_UNCORRECTABLE   1
@@ -102,10 +108,36 @@
 #define PSB_REG_EVENT_STATUS     0x00A0u
 #define PSB_REG_IRQ_ENABLE       0x00A4u
 #define PSB_REG_IRQ_STATUS       0x00A8u
-#define PSB_REG_EVENT_LOG_FIRST  0x00C0u /* reserved, refused today */
-#define PSB_REG_EVENT_LOG_LAST   0x00FCu
+#define PSB_REG_LOG_STATUS       0x00C0u
+#define PSB_REG_LOG_DROPPED      0x00C4u
+#define PSB_REG_LOG_CYCLE        0x00C8u
+#define PSB_REG_LOG_POP          0x00D0u /* a read pops the oldest entry */
+#define PSB_REG_LOG_TIME         0x00D4u
+#define PSB_REG_LOG_ARG          0x00D8u
 #define PSB_REG_EVENT_COUNT(e)   (0x0100u + 4u * (e))
 #define PSB_EVENT_COUNT_MASK     0x0000FFFFu
+
+/* Event log */
+#define PSB_LOG_DEPTH          64u
+#define PSB_LOG_STATUS_MASK    0x0000007Fu
+#define PSB_LOG_DROPPED_MASK   0x0000FFFFu
+#define PSB_LOG_POP_VALID      0x80000000u
+#define PSB_LOG_POP_MODE_SHIFT 8
+#define PSB_LOG_POP_MODE_MASK  0x00000F00u
+#define PSB_LOG_POP_CODE_SHIFT 0
+#define PSB_LOG_POP_CODE_MASK  0x0000001Fu
+
+/* Event log arguments, by event */
+#define PSB_LOG_ARG_VFILT_MASK       0x00000FFFu /* STALE */
+#define PSB_LOG_ARG_SHED_MASK        0x000000FFu /* SHED_TIMEOUT */
+#define PSB_LOG_ARG_ENTRY_MASK       0x00001FFFu /* CLASS_CUT */
+#define PSB_LOG_ARG_CLASS_SHIFT      16          /* CLASS_CUT */
+#define PSB_LOG_ARG_CLASS_MASK       0x00030000u
+#define PSB_LOG_ARG_PAGES_MASK       0x00001FFFu /* DUMP_PAGES */
+#define PSB_LOG_ARG_AXI_ID_MASK      0x0000000Fu /* DRAM_ERROR */
+#define PSB_LOG_ARG_RESUME_MASK      0x000000FFu /* RESUME_DONE, RESUME_STOPPED */
+#define PSB_LOG_ARG_CAP_MASK         0x0000FFFFu /* HEALTH_DONE, HEALTH_ALARM */
+#define PSB_LOG_ARG_SEQ_MASK         0x00000FFFu /* PAGE_UNPLACED */
 
 #define PSB_EV_FAULT           0
 #define PSB_EV_RETURN          1
@@ -134,15 +166,14 @@
 #define PSB_EV_REPEAT_DUMP     24
 #define PSB_EV_JOURNAL_TRUNC   25
 #define PSB_EV_PAGE_UNPLACED   26
+#define PSB_EV_REPEAT_REFUSED  27
 #define PSB_EVENTS             32
 
 #define PSB_EV_BIT(e) (1u << (e))
 
-/* Interrupt sources keep their event bit */
-#define PSB_IRQ_SOURCES                                                  \
-  (PSB_EV_BIT(PSB_EV_SEALED) | PSB_EV_BIT(PSB_EV_SEAL_FAIL) |            \
-   PSB_EV_BIT(PSB_EV_CMD_REFUSED) | PSB_EV_BIT(PSB_EV_RESUME_DONE) |     \
-   PSB_EV_BIT(PSB_EV_HEALTH_ALARM))
+/* Every listed event is an interrupt source and keeps its event bit */
+#define PSB_EVENTS_LISTED 28
+#define PSB_IRQ_SOURCES   0x0FFFFFFFu
 
 /* Configuration, power monitor */
 #define PSB_REG_PG_ENABLE       0x0200u
@@ -299,6 +330,7 @@
 #define PSB_MANIFEST_VALID         0x80000000u
 #define PSB_MANIFEST_TYPE_SHIFT    28u
 #define PSB_MANIFEST_TYPE_MASK     0x70000000u
+#define PSB_MANIFEST_EARLIER_LINK  0x08000000u
 #define PSB_MANIFEST_ADDR_MASK     0x07FFFFFFu
 
 /* RESUME_STATUS fields */
