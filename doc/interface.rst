@@ -302,11 +302,12 @@ IDLE        reset, RELEASE, end of RESUME               closed
 RESUME      RESUME command in IDLE                      closed
 ARMED       ARM command in IDLE                         open
 FENCE       qualified fault in ARMED                    closed
-SHED        fence closed                                closed
+SHED        fence closed, or a fault that starts a      closed
+            repeat dump
 QUIESCE     shed acknowledged or shed budget expired    closed
 DRAIN       quiesce done and lists frozen               closed
 JOURNAL     every class walked                          closed
-SEAL        journal and bitmap pages issued             closed
+SEAL        journal, bitmap and tag pages issued        closed
 SEALED      seal page completed or could not be placed  closed
 =========== =========================================== ==========
 
@@ -321,7 +322,9 @@ event.
 Command     Accepted when
 =========== ================================================================
 ARM         mode IDLE, power qualified good, wcq sweep done, configuration
-            valid (``CFG_OK``), and the block pool valid (``POOL_OK``).
+            valid (``CFG_OK``) with ``GENERATION`` above both
+            ``DUMP_GENERATION`` and ``RESUME_NEWEST``, and the block pool
+            valid (``POOL_OK``).
             Refusals, in this order of checks: ``BAD_MODE``, ``NOT_READY``,
             ``POWER_NOT_OK``, ``BAD_CONFIG``, ``EMPTY_POOL``. An accepted ARM
             resets the pool cursors to the start of each die's pool list,
@@ -345,7 +348,9 @@ QUIESCE raises ``o_quiesce_req`` and ends when ``i_quiesce_ack`` is high or
 waits, without a budget, for the fence's completion pipeline and wcq's
 pipeline to empty. The lists are then frozen: the class counts are latched,
 the checkpoint unit clears its entry status, snapshots the journal and bitmap
-ranges and resets its page numbering. The mode enters DRAIN.
+ranges and resets its page numbering. The mode enters DRAIN. A repeat dump
+freezes the same way except that it keeps the inherited entry codes and
+numbers its pages on from D (see Repeat dump).
 
 A qualified power return in FENCE, SHED or QUIESCE aborts the sequence. Shed
 and quiesce requests drop, admission reopens and the mode returns to ARMED.
@@ -357,7 +362,7 @@ only after its request drops.
 DRAIN walks the classes in order 0, 1, 2, 3. Each class's entries come out in
 acknowledgment order (oldest first). Every entry is marked *dump* or *skip*
 by the energy rule below and passed to the checkpoint unit. JOURNAL issues
-the journal and bitmap pages. SEAL waits until every page issued so far has
+the journal, bitmap and tag pages, in that order. SEAL waits until every page issued so far has
 completed and then writes the seal page. The mode enters SEALED when the seal
 page completes (seal interrupt) or when it cannot be placed (seal-failed
 status and interrupt).
@@ -378,18 +383,47 @@ dump was skipped for energy and the DRAIN budget has not expired. A dumped
 entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``. The first entry that
 fails cuts the dump (class-cut event): it and every later entry, in its class
 and all later classes, are marked skip. ``ENERGY_PER_ENTRY = 0`` disables the
-energy rule. If the estimate is not valid at DRAIN start, ``B`` is zero.
+energy rule, so every entry is dumped whatever the estimate. If the estimate
+is not valid at DRAIN start, ``B`` is zero. R, B and F are computed wide
+enough never to wrap (48 bits signed).
 
 Repeat dump
 ~~~~~~~~~~~
 
-A dump is *incomplete* when its seal records any skipped entry, a truncated
-journal, a page that could not be placed, or when the seal itself failed. A
-fault qualified in SEALED or IDLE after an incomplete dump, and before the
-next ARM, starts a repeat dump: the sequence runs from SHED with generation
-``previous + 1``, continuing in the pool space left. A power return before
-DRAIN aborts it back to the mode it started from, and the generation is not
-used. A fault in SEALED or IDLE after a complete dump starts nothing.
+A dump is *incomplete* when its seal records a skipped entry or a truncated
+journal, when one of its own pages (sequence number D or above, see below)
+could not be placed, or when the seal itself failed. Not-placed pages
+carried over from earlier links do not count. A fault qualified in SEALED or
+IDLE after an incomplete dump, and before the chain ends, starts a repeat
+dump: the sequence runs from SHED with generation ``previous + 1``,
+continuing in the pool space left (the pool and reserve cursors carry on,
+only ARM resets them). A fault qualified in DRAIN, JOURNAL, SEAL or RESUME
+is remembered, and a qualified power return forgets it. When the mode then
+enters SEALED or IDLE, a remembered fault starts the repeat dump as if it
+had been qualified in that cycle. A fault in SEALED or IDLE after a complete
+dump starts nothing.
+
+The chain ends, and no repeat dump can start until the next ARM, on any of
+these:
+
+* a reset or an accepted ARM,
+* an accepted write to a configuration register other than
+  ``JOURNAL_START``, ``JOURNAL_END`` and ``JOURNAL_FULL``, or to the pool
+  window, because firmware is then preparing the next dump and may erase the
+  chain's blocks,
+* a fault after a dump whose seal was not placed while an earlier dump of
+  the chain has a placed seal. Resume falls back by one generation only, so
+  a further dump that was cut off could hide that seal. The fault logs
+  ``REPEAT_REFUSED``.
+
+Firmware keeps every block of the chain until the chain ends.
+
+A repeat dump holds off flush events (``o_fl_ready`` low) from its fault
+until the mode is IDLE again, as FENCE does. A power return before DRAIN
+aborts it back to the mode it started from, with admission still closed, and
+the generation is not used. An abort to IDLE drops ``o_shed_req`` and
+``o_quiesce_req`` and takes flush events again, and an abort to SEALED
+keeps both requests high until RELEASE.
 
 A repeat dump never writes an entry again that the dump before it holds.
 It extends that dump instead, so the data of both generations stays part of
@@ -398,12 +432,14 @@ complete one. We call the dumps since the last ARM a *chain*, and the seal of
 each dump in it describes the whole chain up to that dump:
 
 * *Inheritance.* At the freeze of a repeat dump every entry that the
-  previous seal marks persisted or poisoned is *inherited*. When the drain
-  walks an inherited entry it keeps that status, takes no page slot, is not
-  charged by the energy rule and never cuts the class. Entries that the
-  previous seal marks skipped are decided by the energy rule as usual.
-  Inherited entries that are no longer listed at this freeze (their flush
-  finished in IDLE) get status 0.
+  previous dump's final codes (as its seal lists them, or would have listed
+  them when the seal was not placed) mark persisted or poisoned is
+  *inherited*. When the drain walks an inherited entry it keeps that status,
+  takes no page slot, is not charged by the energy rule and never cuts the
+  class, also after a class cut, a space cut or the DRAIN budget expiry.
+  Entries that the previous dump marks skipped are decided by the energy
+  rule as usual. Inherited entries that are no longer listed at this freeze
+  (their flush finished in IDLE) get status 0.
 * *Numbering.* Let D be the number of data page sequence numbers of the
   previous dump, that is the sequence number of its first journal, bitmap,
   tag or seal page. The previous dump's data pages 0 to D - 1 stay part of
@@ -415,16 +451,24 @@ each dump in it describes the whole chain up to that dump:
 * *Links.* The seal lists the chain as up to ``CHAIN_LINKS`` = 4 links, each
   the first sequence number and the generation of one dump. Link 0 starts at
   0 with the generation of the first dump after ARM. The sealing dump's own
-  link starts at its D. A previous link that ends up with no pages (its
-  dump issued no data page) is replaced by the new link, so first sequence
-  numbers strictly increase. Page s belongs to the last link whose first
+  link starts at its D. When the previous link has no sequence numbers
+  (its first sequence number equals D because its dump issued no data page)
+  the new link replaces it, so first sequence numbers strictly increase. A
+  link whose data pages were all not placed keeps its sequence numbers. Page s belongs to the last link whose first
   sequence number is at most s, and its trailer carries that link's
   generation.
 * *Limit.* A repeat dump that would need a fifth link does not start. The
   fault then only logs ``REPEAT_REFUSED``, and the chain stays as sealed.
+* *Room.* At the freeze of a repeat dump, with J, B and T its journal,
+  bitmap and tag pages, the dump goes on into DRAIN only when the ordinary
+  pool pages left cover J + B + T + 1 and D + J + B + T + 1 is at most
+  ``MAX_PAGES``. Otherwise it logs ``REPEAT_REFUSED``, writes nothing and
+  returns to the mode it started from as after an abort, and the chain stays
+  as sealed.
 
-Every other rule of a dump holds unchanged for a repeat dump. A second fault
-during the repeat dump changes nothing after DRAIN, as for any dump. The
+Every other rule of a dump holds unchanged for a repeat dump. A fault
+during the repeat dump's DRAIN, JOURNAL or SEAL is remembered as above. The
+``DUMP_`` count registers show the whole chain, as the seal's counts do. The
 previous dump's data pages had all completed or been given up before its
 seal was written, so the no-seal-before-completion rule holds for the
 inherited pages.
@@ -648,18 +692,29 @@ Space
 ~~~~~
 
 The pool (``registers.rst``) lists, per die, the pre-erased blocks in the
-order they are used, plus up to four reserve blocks that only retargets and
-the seal use. A data page is issued only while the pool pages left, minus the
-pages already committed to queued jobs, exceed the journal, bitmap and tag
-pages and the seal still to come, and while the sequence numbers left below
-``MAX_PAGES`` cover the same pages. When that fails the remaining dump
-entries are skipped (pool-exhausted event), and the journal, bitmap, tag
-pages and seal are still written. ARM is refused with ``EMPTY_POOL`` when
-the ordinary pool pages (every die's ``POOL_COUNT`` times
-``PAGES_PER_BLOCK``, over the enabled channels and dies) are fewer than
-``TAG_PAGES`` + 1, so the tag pages always have room. The entries of a data page dropped this way stay counted in the
-in-flight energy F of the energy rule, which can only add a class-cut event,
-because every later entry is skipped for space anyway.
+order they are used, plus up to four reserve blocks that only retargets, tag
+pages and the seal use. Tag pages and the seal take a reserve block only
+once the ordinary pool is used up.
+
+A data page is issued only while the pool pages left, minus the pages
+already committed to queued jobs, exceed the journal, bitmap and tag pages
+and the seal still to come, and while the sequence numbers left below
+``MAX_PAGES`` cover the same pages. When that fails, the entries gathered
+for that page and every later dump entry are skipped (pool-exhausted
+event), and the journal, bitmap, tag pages and seal are still written. The
+entries of the page that failed stay counted in the in-flight energy F of
+the energy rule, which can only add a class-cut event, because every later
+entry is skipped for space anyway. A journal page is issued only while the
+same difference exceeds the bitmap and tag pages and the seal still to come.
+Otherwise no further journal page is issued and the journal is marked
+truncated, so the bitmap and tag pages keep their room.
+
+ARM is refused with ``EMPTY_POOL`` when the ordinary pool pages (every
+die's ``POOL_COUNT`` times ``PAGES_PER_BLOCK``, over the enabled channels
+and dies) are fewer than ``TAG_PAGES`` plus the bitmap pages
+(``BITMAP_LEN`` / 16,384 rounded up) plus 1. Together with the journal rule
+this keeps room for the bitmap and tag pages when no program fails, and a
+failed program can fall back on the reserve blocks.
 
 Placement
 ~~~~~~~~~
@@ -695,7 +750,9 @@ range (sequence number at or above ``MAX_PAGES``, unknown page type, or
 generation outside ``GEN_MIN`` to ``GEN_MAX``). Pass 1 keeps the newest
 accepted generation G and up to four seal-copy addresses, in scan order, for
 G and for G - 1. Accepted trailers of any other generation are counted as
-stale.
+stale. The newest accepted generation is shown in ``RESUME_NEWEST``, so
+firmware can pick a larger one for its next ARM. Pass 2 counts no stale
+page.
 
 Seal check and pass 2
 ~~~~~~~~~~~~~~~~~~~~~
