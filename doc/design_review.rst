@@ -4,7 +4,9 @@ Design review
 The architecture plan was checked before any RTL was written by working
 concrete cases through it: operations meeting on the same state, full queues,
 errors and resets in mid-operation, and its budgets recomputed. A second pass
-over the plan added five more cases. Every case that held is listed below
+over the plan added five more cases, and the repeat-dump chain and the tag
+pages were checked the same way before their RTL, which added cases 20 to
+26. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -158,12 +160,13 @@ First review
      - A repeat dump with little space or energy left is selected over the
        earlier, much more complete generation.
      - high
-     - Not fixed yet. The rule to build: a repeat dump's seal states whether
-       it persisted every entry that the previous generation persisted and
-       that is still listed, and resume keeps the earlier generation when it
-       does not.
+     - A repeat dump extends the previous one into a chain. It inherits the
+       entries and data pages that the previous dump holds, dumps only what
+       was skipped, and its seal lists up to four links (first sequence
+       number, generation), so resume reaches the pages of every link.
+     - top ``repeat_chain``, ``repeat_recharged`` and ``power_cut`` (cuts
+       inside repeat dumps)
      - pending
-     - open
    * - 17
      - One page that cannot be placed makes resume reject the whole dump.
      - high
@@ -184,8 +187,86 @@ First review
      - After power-up nothing tells which host addresses were skipped,
        because host tags exist only in data page headers.
      - medium
-     - Not fixed yet. The rule to build: the host tags of skipped entries are
-       written to extra pages before the seal, inside the energy and space
-       reserves.
+     - Every dump writes ``ENTRIES / 1,024`` tag pages with the host tag and
+       stamp of every listed entry before the seal. They are charged in the
+       energy reserve and kept room for by the space rule and ARM's pool
+       check.
+     - top ``tag_pages``, ``large_tag_pages`` and ``power_cut`` (cuts inside
+       the tag pages)
      - pending
-     - open
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 20
+     - A repeat dump on a nearly used-up pool, or with few sequence numbers
+       left, cannot place its journal and tag pages, yet its seal displaces
+       the earlier dump's complete journal and tag pages.
+     - high
+     - At its freeze a repeat dump goes on only when the ordinary pool pages
+       and the sequence numbers left cover its journal, bitmap, tag pages and
+       seal. Otherwise it writes nothing and logs ``REPEAT_REFUSED``. Journal
+       pages are issued only while the bitmap and tag pages keep their room,
+       ARM's pool check counts the bitmap and tag pages, and tag pages may
+       use the reserve blocks.
+     - top ``repeat_cases`` (repeat on a used-up pool) and ``min_pool``
+     - pending
+   * - 21
+     - Dump G is sealed, the seal of repeat G + 1 is not placed, and a third
+       fault starts G + 2, which is cut off. Resume tries G + 2 and G + 1,
+       neither has a seal, and G is lost.
+     - high
+     - A fault after a dump whose seal was not placed ends the chain when an
+       earlier dump of the chain has a placed seal (``REPEAT_REFUSED``).
+     - top ``repeat_cases`` (seal not placed in a repeat, then a third
+       fault)
+     - pending
+   * - 22
+     - The freeze rule (clear the entry status, restart the numbering) reads
+       as applying to a repeat dump too, which would drop the inherited
+       entries.
+     - medium
+     - The freeze text names the repeat dump's exception, and the mode table
+       shows how a repeat dump enters SHED.
+     - top ``repeat_chain``
+     - pending
+   * - 23
+     - Power returns in JOURNAL and a fault qualifies in SEAL, or a fault
+       stops a RESUME after an incomplete dump. The fault is dropped, power
+       is then not good, and no repeat dump can ever start.
+     - medium
+     - A fault in DRAIN, JOURNAL, SEAL or RESUME is remembered until a
+       return, and starts the repeat dump when the mode enters SEALED or
+       IDLE.
+     - top ``repeat_cases`` (fault in SEAL after a return, fault during
+       RESUME)
+     - pending
+   * - 24
+     - After RELEASE firmware erases the chain's blocks and loads a new pool.
+       A fault before ARM starts a repeat dump whose seal lists erased pages.
+     - medium
+     - Any configuration or pool-window write other than the journal
+       pointers ends the chain, and firmware keeps the chain's blocks until
+       then.
+     - top ``repeat_cases`` (pool write after RELEASE, then a fault)
+     - pending
+   * - 25
+     - A data page of G that was not placed keeps every later link
+       incomplete, so each further fault writes a repeat dump with no data
+       until the pool runs out.
+     - low
+     - Only a dump's own skipped entries, truncated journal, own pages not
+       placed and failed seal make it incomplete.
+     - top ``repeat_cases`` (not-placed page in G, complete G + 1)
+     - pending
+   * - 26
+     - ARM with a generation at or below one still on flash lets resume pick
+       the old chain and return old data.
+     - low
+     - ARM is refused with ``BAD_CONFIG`` unless ``GENERATION`` is above
+       ``DUMP_GENERATION`` and ``RESUME_NEWEST``, the newest generation
+       resume's pass 1 saw.
+     - top ``repeat_cases`` (ARM with a stale generation after a resume)
+     - pending
