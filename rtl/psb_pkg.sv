@@ -78,6 +78,10 @@ package psb_pkg;
   localparam int SEAL_WORD_UNPLACED = SEAL_WORD_STATUS + SEAL_STATUS_WORDS;
   localparam int SEAL_UNPLACED_WORDS = MAX_PAGES / BEAT_W;
 
+  // Repeat-dump chain and tag pages
+  localparam int CHAIN_LINKS = 4;
+  localparam int TAG_ENTRIES_PER_PAGE = 1024;
+
   // Register file
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
@@ -100,7 +104,8 @@ package psb_pkg;
     PT_DATA    = 8'd1,
     PT_JOURNAL = 8'd2,
     PT_BITMAP  = 8'd3,
-    PT_SEAL    = 8'd4
+    PT_SEAL    = 8'd4,
+    PT_TAG     = 8'd5
   } page_type_e;
 
   // Seal codes, two bits an entry
@@ -133,11 +138,12 @@ package psb_pkg;
   } flash_op_e;
 
   // Where a lane's payload comes from
-  typedef enum logic [1:0] {
-    SRC_ENTRIES = 2'd0,
-    SRC_JOURNAL = 2'd1,
-    SRC_BITMAP  = 2'd2,
-    SRC_SEAL    = 2'd3
+  typedef enum logic [2:0] {
+    SRC_ENTRIES = 3'd0,
+    SRC_JOURNAL = 3'd1,
+    SRC_BITMAP  = 3'd2,
+    SRC_SEAL    = 3'd3,
+    SRC_TAGS    = 3'd4
   } payload_src_e;
 
   typedef struct packed {
@@ -272,7 +278,8 @@ package psb_pkg;
     EV_HEALTH_ALARM = 23,
     EV_REPEAT_DUMP = 24,
     EV_JOURNAL_TRUNC = 25,
-    EV_PAGE_UNPLACED = 26
+    EV_PAGE_UNPLACED = 26,
+    EV_REPEAT_REFUSED = 27
   } event_e;
   localparam int EVENTS = 32;
 
