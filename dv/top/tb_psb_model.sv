@@ -20,6 +20,370 @@ module tb_psb_model;
     end
   endtask
 
+  function automatic void expect_value(string what, longint seen, longint expected);
+    if (seen != expected) fail_case($sformatf("%s: %0d, expected %0d", what, seen, expected));
+    else checked++;
+  endfunction
+
+  function automatic model_cfg_t chain_config();
+    model_cfg_t cfg;
+    cfg = '{default: 0};
+    cfg.entries = 2048;
+    cfg.generation = 3;
+    cfg.cache_base = 40'h10_0000;
+    cfg.journal_base = 40'h1_0000_0000;
+    cfg.journal_size = 65536;
+    cfg.journal_start = 1024;
+    cfg.journal_end = 3072;
+    cfg.bitmap_base = 40'h1_0010_0000;
+    cfg.bitmap_len = 1024;
+    cfg.dram_seed = 32'h77;
+    return cfg;
+  endfunction
+
+  // Entries first to last in class 0, stamps in entry order
+  function automatic void entry_range(int first, int last, inout model_entry_t entries[$]);
+    for (int entry = first; entry <= last; entry++) begin
+      entries.push_back('{entry, 0, 64'hA000_0000_0000_0000 | entry, entry});
+    end
+  endfunction
+
+  function automatic int count_code(model_dump dump, int first, int last, bit [1:0] code);
+    int count;
+    count = 0;
+    for (int entry = first; entry <= last; entry++) if (dump.status[entry] == code) count++;
+    return count;
+  endfunction
+
+  // Reserve, space and journal rules worked by hand for the small build
+  // (two tag pages)
+  function automatic void space_cases();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+
+    // R = 4,000,000 + 4 * 2 * 100,000, and (7,951,424 - 4,800,000) / 100,000 = 31
+    cfg = chain_config();
+    cfg.energy_per_entry = 100000;
+    cfg.energy_reserve = 4000000;
+    cfg.energy = psb_model::energy_of(3000, 1024, 256);
+    cfg.energy_valid = 1;
+    expect_value("energy at 3,000 codes", cfg.energy, 7951424);
+    expect_value("reserve", psb_model::reserve_of(cfg), 4800000);
+    expect_value("entries the energy rule lets through", psb_model::energy_count(cfg), 31);
+
+    // Pool of 8 pages: 2 journal, 1 bitmap, 2 tag pages and the seal leave
+    // 2 data pages, so 8 of 20 entries are dumped
+    cfg = chain_config();
+    cfg.journal_start = 32'h2400;
+    cfg.journal_end = 32'h7400;
+    cfg.bitmap_len = 2048;
+    cfg.pool_pages = 8;
+    entry_range(0, 19, entries);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("minimal pool, data pages", dump.data_pages, 2);
+    expect_value("minimal pool, skipped", dump.skipped, 12);
+    expect_value("minimal pool, N", dump.n, 7);
+    expect_value("minimal pool, pool exhausted", dump.pool_exhausted, 1);
+    expect_value("minimal pool, journal pages", dump.journal_pages, 2);
+    expect_value("minimal pool, seal word 5", dump.seal[5], {32'd1, 32'd2});
+    expect_value("minimal pool, tag page 0 type", dump.pages[5].ptype, PT_TAG);
+    expect_value("minimal pool, tag page 1 offset", dump.pages[6].offset, 16384);
+
+    // Pool of 5 pages: no data page, one journal page of two, then the
+    // bitmap, tag pages and seal
+    cfg.pool_pages = 5;
+    entries.delete();
+    entry_range(0, 3, entries);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("five pages, data pages", dump.data_pages, 0);
+    expect_value("five pages, journal pages", dump.journal_pages, 1);
+    expect_value("five pages, journal truncated", dump.journal_truncated, 1);
+    expect_value("five pages, journal bytes", dump.journal_bytes, 16384);
+    expect_value("five pages, N", dump.n, 4);
+    expect_value("five pages, skipped", dump.skipped, 4);
+    expect_value("five pages, incomplete", dump.incomplete(), 1);
+
+    // Tag page contents: entry 1,030 sits in tag page 1 at beats 12 and 13
+    cfg = chain_config();
+    entries.delete();
+    entries.push_back('{1030, 2, 64'h1234_5678_9ABC_DEF0, 32'h55});
+    entries.push_back('{3, 1, 64'h77, 32'h56});
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("tag pages, N", dump.n, 5);
+    expect_value("tag page 1, host tag", dump.pages[4].payload[12], 64'h1234_5678_9ABC_DEF0);
+    expect_value("tag page 1, stamp", dump.pages[4].payload[13], 64'h1_0000_0055);
+    expect_value("tag page 0, entry 3", dump.pages[3].payload[7], 64'h1_0000_0056);
+    expect_value("tag page 0, entry 4", dump.pages[3].payload[9], 0);
+  endfunction
+
+  // The example of the specification: G persists entries 0 to 899 in pages
+  // 0 to 224 and seals with N = 260, G + 1 dumps 900 to 1,299 in pages 225
+  // to 324, and G + 2 starts at 325 with three links
+  function automatic void example_chain();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump first;
+    model_dump second;
+    model_dump third;
+
+    cfg = chain_config();
+    cfg.generation = 40;
+    cfg.journal_size = 32'h0010_0000;
+    cfg.journal_start = 0;
+    cfg.journal_end = 32'h0008_0000;
+    cfg.bitmap_len = 16384;
+    cfg.force_count = 1;
+    cfg.forced_count = 900;
+    entry_range(0, 1999, entries);
+    first = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("G, data pages", first.data_pages, 225);
+    expect_value("G, N", first.n, 260);
+    expect_value("G, persisted 0 to 899", count_code(first, 0, 899, ST_PERSISTED), 900);
+    expect_value("G, skipped 900 to 1,999", count_code(first, 900, 1999, ST_SKIPPED), 1100);
+    expect_value("G, not acknowledged 2,000 to 2,047", count_code(first, 2000, 2047, ST_NOT_ACKED),
+                 48);
+    expect_value("G, seal word 1", first.seal[1], {26'h0, 3'd1, 3'b000, 32'd260});
+    expect_value("G, link 0", first.seal[SEAL_LINK_FIRST], {32'd40, 32'd0});
+    expect_value("G, incomplete", first.incomplete(), 1);
+    expect_value("G, a fault starts a repeat", psb_model::repeat_on_fault(first), RP_REPEAT);
+
+    cfg.forced_count = 400;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("G + 1, generation", second.generation, 41);
+    expect_value("G + 1, D", second.first_seq, 225);
+    expect_value("G + 1, inherited", second.inherited, 900);
+    expect_value("G + 1, first own data page", second.pages[225].generation, 41);
+    expect_value("G + 1, last inherited page", second.pages[224].generation, 40);
+    expect_value("G + 1, first slot of page 225", second.pages[225].entry[0], 900);
+    expect_value("G + 1, data end", second.data_end, 325);
+    expect_value("G + 1, first journal page", second.pages[325].ptype, PT_JOURNAL);
+    expect_value("G + 1, N", second.n, 360);
+    expect_value("G + 1, persisted", second.persisted, 1300);
+    expect_value("G + 1, skipped", second.skipped, 700);
+    expect_value("G + 1, seal word 1", second.seal[1], {26'h0, 3'd2, 3'b010, 32'd360});
+    expect_value("G + 1, seal word 3", second.seal[3], {32'd1300, 32'd2048});
+    expect_value("G + 1, link 0", second.seal[SEAL_LINK_FIRST], {32'd40, 32'd0});
+    expect_value("G + 1, link 1", second.seal[SEAL_LINK_FIRST+1], {32'd41, 32'd225});
+    expect_value("G + 1, link 2", second.seal[SEAL_LINK_FIRST+2], 0);
+    expect_value("G + 1, CRC of page 0", second.seal[SEAL_WORD_CRC][31:0],
+                 first.seal[SEAL_WORD_CRC][31:0]);
+    expect_value("G + 1, DUMP_LINKS", second.dump_links_word(), 32'h00E1_0002);
+    expect_value("G + 1, generation of page 224", second.generation_of(224), 40);
+    expect_value("G + 1, generation of page 225", second.generation_of(225), 41);
+
+    cfg.forced_count = 100;
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("G + 2, D", third.first_seq, 325);
+    expect_value("G + 2, N", third.n, 385);
+    expect_value("G + 2, links", third.link_first.size(), 3);
+    expect_value("G + 2, link 2", third.seal[SEAL_LINK_FIRST+2], {32'd42, 32'd325});
+    expect_value("G + 2, persisted", third.persisted, 1400);
+
+    // A dump without data pages gives its link to the next one
+    cfg.forced_count = 0;
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("G + 2 without data, D", third.first_seq, 325);
+    expect_value("G + 2 without data, data end", third.data_end, 325);
+    second = psb_model::predict_repeat(third, cfg, entries, errors);
+    expect_value("G + 3 after an empty link, links", second.link_first.size(), 3);
+    expect_value("G + 3 after an empty link, link 2", second.seal[SEAL_LINK_FIRST+2],
+                 {32'd43, 32'd325});
+    first = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("G + 4, links still 3", first.link_first.size(), 3);
+
+    // G + 5 takes over the empty link, G + 6 adds the fourth, and a fifth
+    // is refused unless the fourth has no data pages
+    cfg.forced_count = 10;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("G + 5, links", second.link_first.size(), 3);
+    expect_value("G + 5, link 2", second.seal[SEAL_LINK_FIRST+2], {32'd45, 32'd325});
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("G + 6, D", third.first_seq, 328);
+    expect_value("G + 6, links", third.link_first.size(), 4);
+    expect_value("G + 6, a fifth link is refused", psb_model::repeat_on_fault(third), RP_REFUSED);
+    cfg.forced_count = 0;
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("G + 6 without data, links", third.link_first.size(), 4);
+    expect_value("G + 6 without data, a repeat replaces its link",
+                 psb_model::repeat_on_fault(third), RP_REPEAT);
+
+    // Sequence numbers: with MAX_PAGES = 500 and 5 tail pages, G + 1 stops
+    // at page 494, and G + 2 with a journal of two pages does not fit
+    cfg = chain_config();
+    cfg.max_pages = 500;
+    cfg.force_count = 1;
+    cfg.forced_count = 1000;
+    entries.delete();
+    entry_range(0, 2047, entries);
+    first = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("500 numbers, G N", first.n, 254);
+    cfg.forced_count = 2000;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("500 numbers, G + 1 data pages", second.data_pages, 245);
+    expect_value("500 numbers, G + 1 N", second.n, 499);
+    expect_value("500 numbers, G + 1 space cut", second.pool_exhausted, 1);
+    cfg.journal_end = 18432;
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("500 numbers, D + 6 above 500 is refused", third.refused, 1);
+    cfg.journal_end = 3072;
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("500 numbers, D + 5 fits", third.refused, 0);
+    expect_value("500 numbers, no data page left", third.data_pages, 0);
+
+    // Room: the pool left after G covers the tail pages and one data page
+    cfg = chain_config();
+    cfg.pool_pages = 20;
+    cfg.force_count = 1;
+    cfg.forced_count = 24;
+    first = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("pool of 20, G pages", first.n + 1, 11);
+    expect_value("pool of 20, left", first.pool_left, 9);
+    cfg.forced_count = 100;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("pool of 9, data pages", second.data_pages, 4);
+    expect_value("pool of 9, pool exhausted", second.pool_exhausted, 1);
+    expect_value("pool of 9, left", second.pool_left, 0);
+    third = psb_model::predict_repeat(second, cfg, entries, errors);
+    expect_value("empty pool, refused", third.refused, 1);
+
+    // A data page of G not placed: G + 1 dumps its entries again, carries
+    // the not-placed bit and is complete
+    cfg = chain_config();
+    cfg.force_count = 1;
+    cfg.forced_count = 12;
+    entries.delete();
+    entry_range(0, 11, entries);
+    first = psb_model::predict_dump(cfg, entries, errors);
+    psb_model::mark_unplaced(first, 1);
+    expect_value("G with page 1 not placed, skipped", first.skipped, 4);
+    expect_value("G with page 1 not placed, repeat", psb_model::repeat_on_fault(first), RP_REPEAT);
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("G + 1, entries 4 to 7 in page 3", second.pages[3].entry[0], 4);
+    expect_value("G + 1, not-placed bit of page 1", second.seal[SEAL_UNPLACED_FIRST][1], 1);
+    expect_value("G + 1, seal word 1 not-placed flag", second.seal[1][34], 1);
+    expect_value("G + 1, complete", second.incomplete(), 0);
+    expect_value("G + 1, a fault starts nothing", psb_model::repeat_on_fault(second), RP_NOTHING);
+
+    // A repeat whose seal is not placed ends the chain
+    second.seal_failed = 1;
+    expect_value("G + 1 seal not placed", psb_model::repeat_on_fault(second), RP_REFUSED);
+    first.seal_failed = 1;
+    expect_value("G seal not placed, first of the chain", psb_model::repeat_on_fault(first),
+                 RP_REPEAT);
+  endfunction
+
+  // Pages of a chain on flash, three per block, block 20 + generation
+  function automatic void place_pages(flash_image image, model_dump dump,
+                                      inout scan_block_t scan[$], output bit [26:0] seal_addr);
+    beat_t beats[];
+    for (int seq = dump.first_seq; seq <= dump.n; seq++) begin
+      bit [26:0] addr;
+      int index;
+      index = seq - dump.first_seq;
+      addr  = image.addr_of(index % 3, 0, 20 + dump.generation, index / 3);
+      dump.pages[seq].encode(beats);
+      image.pages[addr] = beats;
+      if (seq == dump.n) seal_addr = addr;
+    end
+    for (int chan = 0; chan < 3; chan++) scan.push_back('{chan, 0, 20 + dump.generation});
+  endfunction
+
+  function automatic void damage_seal(flash_image image, bit [26:0] addr);
+    beat_t beats[];
+    beats = image.pages[addr];
+    for (int flip = 0; flip < 40; flip++) beats[flip*3][flip] ^= 1'b1;
+    image.pages[addr] = beats;
+  endfunction
+
+  // Resume of a three-link chain: G = 3 with 9 entries cut at 5, G + 1
+  // dumps 5 to 8, G + 2 writes no data
+  function automatic void resume_chain();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dumps[3];
+    flash_image image;
+    scan_block_t scan[$];
+    resume_cfg_t rcfg;
+    model_resume outcome;
+    bit [26:0] seal_addr[3];
+    beat_t saved[];
+
+    cfg = chain_config();
+    cfg.force_count = 1;
+    cfg.forced_count = 5;
+    entry_range(0, 8, entries);
+    dumps[0] = psb_model::predict_dump(cfg, entries, errors);
+    cfg.forced_count = 10;
+    dumps[1] = psb_model::predict_repeat(dumps[0], cfg, entries, errors);
+    image = new();
+    rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768};
+    place_pages(image, dumps[0], scan, seal_addr[0]);
+    place_pages(image, dumps[1], scan, seal_addr[1]);
+    expect_value("G pages", dumps[0].n + 1, 7);
+    expect_value("G + 1 D", dumps[1].first_seq, 2);
+    expect_value("G + 1 N", dumps[1].n, 7);
+
+    // G + 1 takes pages 0 and 1 from G, and skips G's own pages 2 to 6
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("chain, result", outcome.result, 1);
+    expect_value("chain, generation", outcome.generation, 4);
+    expect_value("chain, newest", outcome.newest, 4);
+    expect_value("chain, pages", outcome.pages, 8);
+    expect_value("chain, stale", outcome.counter[RC_STALE], 0);
+    expect_value("chain, duplicates", outcome.counter[RC_DUPLICATE], 0);
+    expect_value("chain, page 1 earlier", outcome.earlier[1], 1);
+    expect_value("chain, page 1 address", outcome.addr[1], image.addr_of(1, 0, 23, 0));
+    expect_value("chain, page 2 earlier", outcome.earlier[2], 0);
+    expect_value("chain, page 2 address", outcome.addr[2], image.addr_of(0, 0, 24, 0));
+    expect_value("chain, manifest word 0", outcome.manifest_word(0),
+                 {1'b1, 3'd1, 1'b1, image.addr_of(0, 0, 23, 0)});
+    expect_value("chain, manifest word 7", outcome.manifest_word(7),
+                 {1'b1, 3'd4, 1'b0, seal_addr[1]});
+
+    // G + 2 adds the third link, and pages of G now count as stale
+    cfg.forced_count = 0;
+    dumps[2] = psb_model::predict_repeat(dumps[1], cfg, entries, errors);
+    place_pages(image, dumps[2], scan, seal_addr[2]);
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("three links, result", outcome.result, 1);
+    expect_value("three links, generation", outcome.generation, 5);
+    expect_value("three links, pages", outcome.pages, dumps[2].n + 1);
+    expect_value("three links, stale", outcome.counter[RC_STALE], 7);
+    expect_value("three links, page 2 earlier", outcome.earlier[2], 1);
+
+    // The newest seal damaged: G + 1 is a chain of its own
+    saved = image.pages[seal_addr[2]];
+    damage_seal(image, seal_addr[2]);
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("newest seal damaged, result", outcome.result, 1);
+    expect_value("newest seal damaged, generation", outcome.generation, 4);
+    expect_value("newest seal damaged, fell back", outcome.fell_back, 1);
+    expect_value("newest seal damaged, page 0 earlier", outcome.earlier[0], 1);
+    expect_value("newest seal damaged, failed copies", outcome.counter[RC_SEAL_BAD], 1);
+
+    // Both newest seals damaged: resume falls back once only, so G is not
+    // reached
+    damage_seal(image, seal_addr[1]);
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("two seals damaged, result", outcome.result, 2);
+    expect_value("two seals damaged, newest", outcome.newest, 5);
+    expect_value("two seals damaged, failed copies", outcome.counter[RC_SEAL_BAD], 2);
+    image.pages[seal_addr[2]] = saved;
+
+    // A seal with five links is refused
+    dumps[2].seal[1][37:35] = 3'd5;
+    dumps[2].pages[dumps[2].n].payload = dumps[2].seal;
+    dumps[2].pages[dumps[2].n].encode(saved);
+    image.pages[seal_addr[2]] = saved;
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("five links, failed copies", outcome.counter[RC_SEAL_BAD], 2);
+    expect_value("five links, result", outcome.result, 2);
+  endfunction
+
   initial begin
     string path;
     string kind;
@@ -194,6 +558,10 @@ module tb_psb_model;
         fail_case($sformatf("resume with both seals damaged: result %0d", outcome.result));
       else checked++;
     end
+
+    space_cases();
+    example_chain();
+    resume_chain();
 
     if (checked == 0) fail_case("no vectors");
     if (errors == 0) $display("model_check: PASS (%0d vectors)", checked);
