@@ -3,7 +3,7 @@
 // lane, one program per die, pages in block order. A failed program abandons
 // its block and leaves the job in its table slot until a retarget sends it
 // again, at most three times. Every job ends in one completion, which the die
-// owes until a small engine sends it, so statuses never wait for ckpt.
+// owes until psb_fq_done sends it, so statuses never wait for ckpt.
 module psb_fq_place
   import psb_pkg::*;
   import psb_fq_pkg::*;
@@ -88,13 +88,6 @@ module psb_fq_place
     D_SETTLE
   } disp_state_e;
 
-  typedef enum logic [1:0] {
-    C_IDLE,
-    C_READ,
-    C_CAPTURE,
-    C_SEND
-  } done_state_e;
-
   // Round-robin order is channel first: position die * CHANNELS + channel
   function automatic logic [DIE_SLOTS-1:0] to_order(logic [DIE_SLOTS-1:0] mask);
     logic [DIE_SLOTS-1:0] order;
@@ -129,8 +122,6 @@ module psb_fq_place
   logic        [DIE_SLOTS-1:0]                 held_nxt;
   logic        [DIE_SLOTS-1:0][RETARGET_W-1:0] retargets_r;
   logic        [DIE_SLOTS-1:0][RETARGET_W-1:0] retargets_nxt;
-  logic        [DIE_SLOTS-1:0][          31:0] crc_r;
-  logic        [DIE_SLOTS-1:0][     SLOTS-1:0] poison_r;
 
   // space
   logic        [SEQ_CNT_W-1:0]                 committed_r;
@@ -188,12 +179,11 @@ module psb_fq_place
   // completions owed per die
   logic        [DIE_SLOTS-1:0]                 owed_r;
   logic        [DIE_SLOTS-1:0]                 owed_nxt;
-  logic        [DIE_SLOTS-1:0]                 owed_fail_r;
-  done_state_e                                 done_state_r;
-  logic        [  SLOT_AW-1:0]                 done_slot_r;
-  slot_entry_t                                 done_entry_r;
   logic                                        done_read;
   logic                                        done_send;
+  logic        [  SLOT_AW-1:0]                 done_slot;
+  logic                                        done_load;
+  logic                                        done_unplaced_ready;
 
   // in-flight table
   logic                                        table_we;
@@ -203,11 +193,7 @@ module psb_fq_place
   logic        [  SLOT_AW-1:0]                 table_raddr;
   slot_entry_t                                 table_rdata;
 
-  // completions and lanes
-  logic                                        done_valid_r;
-  page_done_t                                  done_r;
-  logic                                        done_load;
-  page_done_t                                  done_in;
+  // lanes
   logic                                        disp_done_grant;
   logic        [    LANES-1:0]                 hdr_valid_r;
   page_hdr_t   [    LANES-1:0]                 hdr_r;
@@ -255,10 +241,9 @@ module psb_fq_place
   );
 
   // Table read port, completions first
-  assign done_read = done_state_r == C_READ;
   assign disp_read = disp_state_r == D_READ && !done_read;
   assign table_re = done_read || disp_read;
-  assign table_raddr = done_read ? done_slot_r : src_slot_r;
+  assign table_raddr = done_read ? done_slot : src_slot_r;
 
   // Dispatch --------------------------------------------------------------
 
@@ -313,7 +298,7 @@ module psb_fq_place
        (die_state_r[target_r] == DS_RESERVE && kind_any_r)) &&
       !(held_r[target_r] && !(retarget_src_r && target_r == src_slot_r));
   assign dispatch = disp_state_r == D_WRITE && write_ok;
-  assign disp_done_grant = disp_state_r == D_UNPLACED && !done_send && !done_valid_r;
+  assign disp_done_grant = disp_state_r == D_UNPLACED && done_unplaced_ready;
   assign job_fifo_pop = !retarget_src_r && (dispatch || disp_done_grant);
 
   always_comb begin
@@ -464,96 +449,36 @@ module psb_fq_place
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (sts_valid_r && !sts_retarget) owed_fail_r[sts_slot_r] <= sts_fail_r;
-  end
-
-  // page results, written when the last beat reaches the channel
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_page_end[lane]) begin
-        crc_r[SLOT_AW'(i_page_end_slot[lane])]    <= i_page_end_crc[lane];
-        poison_r[SLOT_AW'(i_page_end_slot[lane])] <= i_page_end_poison[lane];
-      end
-    end
-  end
-
   // Completions -----------------------------------------------------------
 
-  // owed completions, one at a time through the table read port
-  assign done_send = done_state_r == C_SEND && !done_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_state_r <= C_IDLE;
-      done_slot_r  <= '0;
-    end else begin
-      case (done_state_r)
-        C_IDLE: begin
-          if (owed_r != '0) begin
-            done_state_r <= C_READ;
-            done_slot_r  <= SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'(owed_r)));
-          end
-        end
-        C_READ:    done_state_r <= C_CAPTURE;
-        C_CAPTURE: done_state_r <= C_SEND;
-        default:   if (done_send) done_state_r <= C_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (done_state_r == C_CAPTURE) done_entry_r <= table_rdata;
-  end
-
-  always_comb begin
-    done_load = 1'b0;
-    done_in   = '0;
-    if (done_send) begin
-      done_load = 1'b1;
-      done_in.seq = done_entry_r.job.hdr.seq;
-      done_in.ptype = done_entry_r.job.hdr.ptype;
-      done_in.placed = !owed_fail_r[done_slot_r];
-      done_in.addr = '{
-          chan: CHAN_W'(done_slot_r[SLOT_AW-1:DIE_W]),
-          die: done_slot_r[DIE_W-1:0],
-          block: done_entry_r.block,
-          page: done_entry_r.page
-      };
-      done_in.crc = crc_r[done_slot_r];
-      done_in.poison = poison_r[done_slot_r];
-      done_in.slot_valid = done_entry_r.job.hdr.slot_valid;
-      done_in.entry = done_entry_r.job.hdr.entry;
-    end else if (disp_done_grant) begin
-      done_load          = 1'b1;
-      done_in.seq        = job_r.hdr.seq;
-      done_in.ptype      = job_r.hdr.ptype;
-      done_in.placed     = 1'b0;
-      done_in.slot_valid = job_r.hdr.slot_valid;
-      done_in.entry      = job_r.hdr.entry;
-      if (retarget_src_r) begin
-        done_in.crc    = crc_r[src_slot_r];
-        done_in.poison = poison_r[src_slot_r];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
-    end else if (done_load) begin
-      done_valid_r <= 1'b1;
-    end else if (i_done_ready) begin
-      done_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (done_load) done_r <= done_in;
-  end
-
-  assign o_done_valid = done_valid_r;
-  assign o_done       = done_r;
+  psb_fq_done #(
+      .CHANNELS(CHANNELS),
+      .LANES   (LANES)
+  ) u_done (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_owed             (owed_r),
+      .i_settle           (sts_valid_r && !sts_retarget),
+      .i_settle_slot      (sts_slot_r),
+      .i_settle_fail      (sts_fail_r),
+      .i_page_end         (i_page_end),
+      .i_page_end_slot    (i_page_end_slot),
+      .i_page_end_crc     (i_page_end_crc),
+      .i_page_end_poison  (i_page_end_poison),
+      .o_table_read       (done_read),
+      .o_slot             (done_slot),
+      .i_table_rdata      (table_rdata),
+      .o_unplaced_ready   (done_unplaced_ready),
+      .i_unplaced         (disp_done_grant),
+      .i_unplaced_job     (job_r),
+      .i_unplaced_retarget(retarget_src_r),
+      .i_unplaced_slot    (src_slot_r),
+      .o_send             (done_send),
+      .o_load             (done_load),
+      .o_done_valid       (o_done_valid),
+      .i_done_ready       (i_done_ready),
+      .o_done             (o_done)
+  );
 
   // Die cursors -----------------------------------------------------------
 
@@ -620,8 +545,8 @@ module psb_fq_place
       owed_nxt[sts_slot_r] = 1'b1;
     end
     if (done_send) begin
-      busy_nxt[done_slot_r] = 1'b0;
-      owed_nxt[done_slot_r] = 1'b0;
+      busy_nxt[done_slot] = 1'b0;
+      owed_nxt[done_slot] = 1'b0;
     end
   end
 
@@ -646,7 +571,7 @@ module psb_fq_place
       committed_r <= committed_nxt;
       prog_fail_r <= sts_take && i_sts_fail;
       idle_r <= committed_nxt == '0 && busy_nxt == '0 && held_nxt == '0 &&
-          disp_state_nxt == D_IDLE && !sts_take && !done_valid_r && !done_load;
+          disp_state_nxt == D_IDLE && !sts_take && !o_done_valid && !done_load;
     end
   end
 
@@ -661,16 +586,6 @@ module psb_fq_place
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_fq_place handshake active in reset");
-
-  property p_done_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done_valid && !i_done_ready |=> o_done_valid &&
-        $stable(
-        o_done
-    );
-  endproperty
-  a_done_stable :
-  assert property (p_done_stable)
-  else $error("psb_fq_place completion changed while stalled");
 
   // one program per die, and statuses only for dies that have one
   property p_one_program;

@@ -18,6 +18,7 @@ psb_bch_enc.sv
 psb_bchenc.sv
 psb_fq_pool.sv
 psb_fq_die.sv
+psb_fq_done.sv
 psb_fq_place.sv
 psb_fq_route.sv
 psb_fq_read.sv
