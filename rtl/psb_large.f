@@ -2,6 +2,7 @@ psb_pkg.sv
 psb_gf_pkg.sv
 psb_crc_pkg.sv
 psb_fq_pkg.sv
+psb_resume_pkg.sv
 psb_sync.sv
 psb_ram_sp.sv
 psb_ram_1r1w.sv
@@ -34,6 +35,8 @@ psb_bchdec_bm.sv
 psb_bchdec_chien.sv
 psb_bchdec.sv
 psb_resume_check.sv
+psb_resume_newest.sv
+psb_resume_result.sv
 psb_resume_scan.sv
 psb_resume_table.sv
 psb_resume.sv

@@ -1,15 +1,15 @@
 // Pass sequencer of the resume engine. Pass 1 reads every trailer of the scan
-// list and keeps the newest generation G with up to four seal copies each for
-// G and G - 1. A candidate's seal copies are then read in full until one
+// list, and psb_resume_newest keeps the newest generation G with up to four
+// seal copies each for G and G - 1. A candidate's seal copies are then read in full until one
 // checks out, the page table is cleared and pass 2 reads the candidate's
 // pages in full, with one fallback from G to G - 1. We keep one read in flight
 // and, after a stop, wait for every codeword already asked for to come back.
 module psb_resume_scan
   import psb_pkg::*;
+  import psb_resume_pkg::*;
 #(
-    parameter  int CHANNELS     = 8,
-    parameter  int DIES         = 4,
-    localparam int LIST_INDEX_W = 8
+    parameter int CHANNELS = 8,
+    parameter int DIES     = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,15 +82,7 @@ module psb_resume_scan
     output logic [   EVENTS-1:0]       o_events
 );
 
-  localparam int LIST_ENTRIES = 256;
-  localparam int LIST_COUNT_W = LIST_INDEX_W + 1;
-  localparam int PAGE_COUNT_W = PAGE_W + 1;
   localparam int BLOCK_PAGES = 2 ** PAGE_W;
-  localparam int COPIES = 4;
-  localparam int COPY_W = 3;
-  // trailers in one pass can reach 256 blocks of 512 pages
-  localparam int TALLY_W = LIST_COUNT_W + PAGE_COUNT_W;
-  localparam int COUNTER_W = 16;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -112,31 +104,6 @@ module psb_resume_scan
     PH_SEAL,
     PH_PASS2
   } phase_e;
-
-  typedef enum logic [1:0] {
-    RESULT_NONE    = 2'd0,
-    RESULT_VALID   = 2'd1,
-    RESULT_INVALID = 2'd2,
-    RESULT_STOPPED = 2'd3
-  } result_e;
-
-  typedef enum int {
-    CNT_ERASED      = 0,
-    CNT_UNCORRECTED = 1,
-    CNT_HEADER      = 2,
-    CNT_RANGE       = 3,
-    CNT_STALE       = 4,
-    CNT_CONFLICT    = 5,
-    CNT_SEAL_FAIL   = 6,
-    CNT_CHUNK_FAIL  = 7
-  } counter_e;
-
-  function automatic logic [COUNTER_W-1:0] saturate_add(logic [COUNTER_W-1:0] count,
-                                                        logic [COUNTER_W-1:0] amount);
-    logic [COUNTER_W:0] sum;
-    sum = {1'b0, count} + {1'b0, amount};
-    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
-  endfunction
 
   // scan settings, sampled at start
   logic [LIST_COUNT_W-1:0] list_count_r;
@@ -168,21 +135,13 @@ module psb_resume_scan
   logic issue;
 
   // generations seen in pass 1
-  logic newest_valid_r;
-  logic newest_valid_nxt;
-  logic [GEN_W-1:0] newest_r;
-  logic [GEN_W-1:0] newest_nxt;
-  logic [1:0][COPY_W-1:0] copy_count_r;
-  logic [1:0][COPY_W-1:0] copy_count_nxt;
-  flash_addr_t [1:0][COPIES-1:0] copy_addr_r;
-  flash_addr_t [1:0][COPIES-1:0] copy_addr_nxt;
-  logic [TALLY_W-1:0] tally_newest_r;
-  logic [TALLY_W-1:0] tally_newest_nxt;
-  logic [TALLY_W-1:0] tally_below_r;
-  logic [TALLY_W-1:0] tally_below_nxt;
-  logic [TALLY_W-1:0] stale_r;
-  logic [TALLY_W-1:0] stale_nxt;
-  logic [GEN_W:0] newest_plus_one;
+  logic newest_clear;
+  logic newest_take;
+  logic newest_valid;
+  logic [GEN_W-1:0] newest;
+  logic [1:0][COPY_W-1:0] copy_count;
+  flash_addr_t [1:0][COPIES-1:0] copy_addr;
+  logic [TALLY_W-1:0] stale;
   logic [GEN_W-1:0] newest_minus_one;
 
   // candidate
@@ -219,33 +178,21 @@ module psb_resume_scan
   logic [SEQ_CNT_W-1:0] accounted;
 
   // results
-  result_e result_r;
-  result_e result_nxt;
   result_e outcome_r;
   result_e outcome_nxt;
-  logic fell_back_r;
-  logic fell_back_nxt;
   logic [COPY_W-1:0] tried_r;
   logic [COPY_W-1:0] tried_nxt;
-  logic [COPY_W-1:0] tried_shown_r;
-  logic [COPY_W-1:0] tried_shown_nxt;
-  logic [GEN_W-1:0] generation_r;
-  logic [GEN_W-1:0] generation_nxt;
-  logic [SEQ_CNT_W-1:0] pages_r;
-  logic [SEQ_CNT_W-1:0] pages_nxt;
-  logic [7:0][COUNTER_W-1:0] counters_r;
-  logic [7:0][COUNTER_W-1:0] counters_nxt;
+  logic show_tried;
+  logic [COUNTERS-1:0] count;
   logic done_nxt;
-  logic [EVENTS-1:0] events_nxt;
 
   // Addresses
   assign page_addr = '{chan: chan_r, die: die_r, block: block_r, page: page_r[PAGE_W-1:0]};
-  assign candidate = below_r ? newest_minus_one : newest_r;
-  assign candidate_copy = (copy_r < copy_count_r[below_r]);
-  assign candidate_addr = copy_addr_r[below_r][copy_r[1:0]];
-  assign fallback_ok = !below_r && (copy_count_r[1] != '0);
-  assign newest_plus_one = {1'b0, newest_r} + 1'b1;
-  assign newest_minus_one = newest_r - 1'b1;
+  assign candidate = below_r ? newest_minus_one : newest;
+  assign candidate_copy = (copy_r < copy_count[below_r]);
+  assign candidate_addr = copy_addr[below_r][copy_r[1:0]];
+  assign fallback_ok = !below_r && (copy_count[1] != '0);
+  assign newest_minus_one = newest - 1'b1;
 
   assign list_entry_ok = (32'(i_list_chan) < CHANNELS) && (32'(i_list_die) < DIES) &&
       (block_pages_r != '0);
@@ -263,6 +210,25 @@ module psb_resume_scan
 
   assign issue = rreq_valid_r && i_rreq_ready;
 
+  // Generations of pass 1
+  assign newest_clear = i_start && state_r == S_IDLE;
+  assign newest_take = state_r == S_READ && phase_r == PH_PASS1 && i_res_valid && trailer_ok;
+
+  psb_resume_newest u_newest (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (newest_clear),
+      .i_take        (newest_take),
+      .i_generation  (i_res_generation),
+      .i_seal        (i_res_type == PT_SEAL),
+      .i_addr        (rreq_r.addr),
+      .o_newest_valid(newest_valid),
+      .o_newest      (newest),
+      .o_copy_count  (copy_count),
+      .o_copy_addr   (copy_addr),
+      .o_stale       (stale)
+  );
+
   // Sequencer
   always_comb begin
     state_nxt        = state_r;
@@ -272,13 +238,6 @@ module psb_resume_scan
     capture_block    = 1'b0;
     rreq_valid_nxt   = rreq_valid_r && !i_rreq_ready;
     rreq_nxt         = rreq_r;
-    newest_valid_nxt = newest_valid_r;
-    newest_nxt       = newest_r;
-    copy_count_nxt   = copy_count_r;
-    copy_addr_nxt    = copy_addr_r;
-    tally_newest_nxt = tally_newest_r;
-    tally_below_nxt  = tally_below_r;
-    stale_nxt        = stale_r;
     below_nxt        = below_r;
     copy_nxt         = copy_r;
     pages_n_nxt      = pages_n_r;
@@ -288,16 +247,11 @@ module psb_resume_scan
     page_seq_nxt     = page_seq_r;
     page_type_nxt    = page_type_r;
     expected_crc_nxt = expected_crc_r;
-    result_nxt       = result_r;
     outcome_nxt      = outcome_r;
-    fell_back_nxt    = fell_back_r;
     tried_nxt        = tried_r;
-    tried_shown_nxt  = tried_shown_r;
-    generation_nxt   = generation_r;
-    pages_nxt        = pages_r;
-    counters_nxt     = counters_r;
     done_nxt         = 1'b0;
-    events_nxt       = '0;
+    show_tried       = 1'b0;
+    count            = '0;
     o_list_read      = 1'b0;
     o_clear          = 1'b0;
     o_lookup         = 1'b0;
@@ -311,29 +265,18 @@ module psb_resume_scan
     unique case (state_r)
       S_IDLE: begin
         if (i_start) begin
-          state_nxt        = S_LIST_READ;
-          phase_nxt        = PH_PASS1;
-          entry_nxt        = '0;
-          page_nxt         = '0;
-          newest_valid_nxt = 1'b0;
-          copy_count_nxt   = '0;
-          tally_newest_nxt = '0;
-          tally_below_nxt  = '0;
-          stale_nxt        = '0;
-          below_nxt        = 1'b0;
-          result_nxt       = RESULT_NONE;
-          fell_back_nxt    = 1'b0;
-          tried_shown_nxt  = '0;
-          generation_nxt   = '0;
-          pages_nxt        = '0;
-          counters_nxt     = '0;
+          state_nxt = S_LIST_READ;
+          phase_nxt = PH_PASS1;
+          entry_nxt = '0;
+          page_nxt  = '0;
+          below_nxt = 1'b0;
         end
       end
 
       // Scan list walk, shared by both passes
       S_LIST_READ: begin
         if (entry_r == list_count_r) begin
-          if (phase_r == PH_PASS1 && !newest_valid_r) begin
+          if (phase_r == PH_PASS1 && !newest_valid) begin
             outcome_nxt = RESULT_INVALID;
             state_nxt   = S_FINISH;
           end else if (phase_r == PH_PASS1) begin
@@ -342,9 +285,9 @@ module psb_resume_scan
             phase_nxt = PH_SEAL;
             state_nxt = S_SEAL_NEXT;
           end else if (accounted == SEQ_CNT_W'(pages_n_r)) begin
-            outcome_nxt     = RESULT_VALID;
-            tried_shown_nxt = tried_r;
-            state_nxt       = S_FINISH;
+            outcome_nxt = RESULT_VALID;
+            show_tried  = 1'b1;
+            state_nxt   = S_FINISH;
           end else if (fallback_ok) begin
             below_nxt = 1'b1;
             copy_nxt  = '0;
@@ -387,46 +330,13 @@ module psb_resume_scan
               advance = 1'b1;
               if (i_res_erased) begin
                 next_block = 1'b1;
-                counters_nxt[CNT_ERASED] = saturate_add(counters_r[CNT_ERASED], 16'd1);
+                count[CNT_ERASED] = 1'b1;
               end else if (i_res_trailer_fail) begin
-                counters_nxt[CNT_UNCORRECTED] = saturate_add(counters_r[CNT_UNCORRECTED], 16'd1);
+                count[CNT_UNCORRECTED] = 1'b1;
               end else if (!i_res_header_ok) begin
-                counters_nxt[CNT_HEADER] = saturate_add(counters_r[CNT_HEADER], 16'd1);
+                count[CNT_HEADER] = 1'b1;
               end else if (!i_res_range_ok) begin
-                counters_nxt[CNT_RANGE] = saturate_add(counters_r[CNT_RANGE], 16'd1);
-              end else if (!newest_valid_r || (i_res_generation > newest_r)) begin
-                // A newer generation. The old G moves down when it is exactly
-                // one below, and whatever drops out of the pair turns stale.
-                newest_valid_nxt = 1'b1;
-                newest_nxt       = i_res_generation;
-                copy_count_nxt   = '0;
-                tally_newest_nxt = TALLY_W'(1);
-                tally_below_nxt  = '0;
-                stale_nxt        = stale_r + tally_newest_r + tally_below_r;
-                if (newest_valid_r && ({1'b0, i_res_generation} == newest_plus_one)) begin
-                  copy_count_nxt[1] = copy_count_r[0];
-                  copy_addr_nxt[1]  = copy_addr_r[0];
-                  tally_below_nxt   = tally_newest_r;
-                  stale_nxt         = stale_r + tally_below_r;
-                end
-                if (i_res_type == PT_SEAL) begin
-                  copy_count_nxt[0]   = COPY_W'(1);
-                  copy_addr_nxt[0][0] = rreq_r.addr;
-                end
-              end else if (i_res_generation == newest_r) begin
-                tally_newest_nxt = tally_newest_r + 1'b1;
-                if (i_res_type == PT_SEAL && copy_count_r[0] != COPY_W'(COPIES)) begin
-                  copy_count_nxt[0] = copy_count_r[0] + 1'b1;
-                  copy_addr_nxt[0][copy_count_r[0][1:0]] = rreq_r.addr;
-                end
-              end else if (i_res_generation == newest_minus_one) begin
-                tally_below_nxt = tally_below_r + 1'b1;
-                if (i_res_type == PT_SEAL && copy_count_r[1] != COPY_W'(COPIES)) begin
-                  copy_count_nxt[1] = copy_count_r[1] + 1'b1;
-                  copy_addr_nxt[1][copy_count_r[1][1:0]] = rreq_r.addr;
-                end
-              end else begin
-                stale_nxt = stale_r + 1'b1;
+                count[CNT_RANGE] = 1'b1;
               end
             end
 
@@ -437,22 +347,21 @@ module psb_resume_scan
                 seal_addr_nxt = rreq_r.addr;
                 state_nxt     = S_CLEAR;
               end else begin
-                counters_nxt[CNT_SEAL_FAIL] = saturate_add(counters_r[CNT_SEAL_FAIL], 16'd1);
-                copy_nxt                    = copy_r + 1'b1;
-                state_nxt                   = S_SEAL_NEXT;
+                count[CNT_SEAL_FAIL] = 1'b1;
+                copy_nxt             = copy_r + 1'b1;
+                state_nxt            = S_SEAL_NEXT;
               end
             end
 
             PH_PASS2: begin
               if (!rreq_r.trailer_only) begin
                 advance = 1'b1;
-                counters_nxt[CNT_CHUNK_FAIL] =
-                    saturate_add(counters_r[CNT_CHUNK_FAIL], COUNTER_W'(i_res_chunk_fails));
+                count[CNT_CHUNK_FAIL] = 1'b1;
                 if (page_good) begin
                   o_record  = 1'b1;
                   found_nxt = found_r + 1'b1;
                 end else begin
-                  counters_nxt[CNT_CONFLICT] = saturate_add(counters_r[CNT_CONFLICT], 16'd1);
+                  count[CNT_CONFLICT] = 1'b1;
                 end
               end else if (i_res_erased) begin
                 next_block = 1'b1;
@@ -532,18 +441,6 @@ module psb_resume_scan
         if (!rreq_valid_r && i_check_idle && i_read_idle && !i_clear_busy) begin
           state_nxt = S_IDLE;
           done_nxt  = 1'b1;
-          if (state_r == S_DRAIN) begin
-            result_nxt                    = RESULT_STOPPED;
-            events_nxt[EV_RESUME_STOPPED] = 1'b1;
-          end else begin
-            result_nxt                 = outcome_r;
-            events_nxt[EV_RESUME_DONE] = 1'b1;
-            if (outcome_r == RESULT_VALID) begin
-              fell_back_nxt  = below_r;
-              generation_nxt = candidate;
-              pages_nxt      = SEQ_CNT_W'(pages_n_r) + 1'b1;
-            end
-          end
         end
       end
 
@@ -598,8 +495,6 @@ module psb_resume_scan
   // Candidate and pass registers, guarded by the state
   always_ff @(posedge i_clk) begin
     rreq_r         <= rreq_nxt;
-    newest_r       <= newest_nxt;
-    copy_addr_r    <= copy_addr_nxt;
     pages_n_r      <= pages_n_nxt;
     unplaced_r     <= unplaced_nxt;
     seal_addr_r    <= seal_addr_nxt;
@@ -611,53 +506,29 @@ module psb_resume_scan
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= S_IDLE;
-      phase_r        <= PH_PASS1;
-      entry_r        <= '0;
-      page_r         <= '0;
-      rreq_valid_r   <= 1'b0;
-      newest_valid_r <= 1'b0;
-      copy_count_r   <= '0;
-      tally_newest_r <= '0;
-      tally_below_r  <= '0;
-      stale_r        <= '0;
-      below_r        <= 1'b0;
-      copy_r         <= '0;
-      found_r        <= '0;
-      result_r       <= RESULT_NONE;
-      outcome_r      <= RESULT_NONE;
-      fell_back_r    <= 1'b0;
-      tried_r        <= '0;
-      tried_shown_r  <= '0;
-      generation_r   <= '0;
-      pages_r        <= '0;
-      counters_r     <= '0;
-      o_done         <= 1'b0;
-      o_events       <= '0;
+      state_r      <= S_IDLE;
+      phase_r      <= PH_PASS1;
+      entry_r      <= '0;
+      page_r       <= '0;
+      rreq_valid_r <= 1'b0;
+      below_r      <= 1'b0;
+      copy_r       <= '0;
+      found_r      <= '0;
+      outcome_r    <= RESULT_NONE;
+      tried_r      <= '0;
+      o_done       <= 1'b0;
     end else begin
-      state_r        <= state_nxt;
-      phase_r        <= phase_nxt;
-      entry_r        <= entry_nxt;
-      page_r         <= page_nxt;
-      rreq_valid_r   <= rreq_valid_nxt;
-      newest_valid_r <= newest_valid_nxt;
-      copy_count_r   <= copy_count_nxt;
-      tally_newest_r <= tally_newest_nxt;
-      tally_below_r  <= tally_below_nxt;
-      stale_r        <= stale_nxt;
-      below_r        <= below_nxt;
-      copy_r         <= copy_nxt;
-      found_r        <= found_nxt;
-      result_r       <= result_nxt;
-      outcome_r      <= outcome_nxt;
-      fell_back_r    <= fell_back_nxt;
-      tried_r        <= tried_nxt;
-      tried_shown_r  <= tried_shown_nxt;
-      generation_r   <= generation_nxt;
-      pages_r        <= pages_nxt;
-      counters_r     <= counters_nxt;
-      o_done         <= done_nxt;
-      o_events       <= events_nxt;
+      state_r      <= state_nxt;
+      phase_r      <= phase_nxt;
+      entry_r      <= entry_nxt;
+      page_r       <= page_nxt;
+      rreq_valid_r <= rreq_valid_nxt;
+      below_r      <= below_nxt;
+      copy_r       <= copy_nxt;
+      found_r      <= found_nxt;
+      outcome_r    <= outcome_nxt;
+      tried_r      <= tried_nxt;
+      o_done       <= done_nxt;
     end
   end
 
@@ -676,21 +547,29 @@ module psb_resume_scan
   assign o_clear_count = pages_n_r;
   assign o_lookup_seq  = page_seq_r;
 
-  always_comb begin
-    o_status      = '0;
-    o_status[1:0] = result_r;
-    o_status[2]   = fell_back_r;
-    o_status[3]   = o_busy;
-    o_status[7:4] = 4'(tried_shown_r);
-  end
-
-  assign o_generation = generation_r;
-  assign o_pages      = pages_r;
-
-  always_comb begin
-    o_counters            = counters_r;
-    o_counters[CNT_STALE] = (stale_r > TALLY_W'(16'hFFFF)) ? 16'hFFFF : stale_r[COUNTER_W-1:0];
-  end
+  // Results
+  psb_resume_result u_result (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (newest_clear),
+      .i_busy       (o_busy),
+      .i_count      (count),
+      .i_chunk_fails(i_res_chunk_fails),
+      .i_stale      (stale),
+      .i_show_tried (show_tried),
+      .i_tried      (tried_r),
+      .i_report     (done_nxt),
+      .i_stopped    (state_r == S_DRAIN),
+      .i_outcome    (outcome_r),
+      .i_fell_back  (below_r),
+      .i_generation (candidate),
+      .i_pages      (SEQ_CNT_W'(pages_n_r) + 1'b1),
+      .o_status     (o_status),
+      .o_generation (o_generation),
+      .o_pages      (o_pages),
+      .o_counters   (o_counters),
+      .o_events     (o_events)
+  );
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
