@@ -157,7 +157,6 @@ task automatic test_repeat_dump();
   model_entry_t entries[$];
   model_dump first;
   model_dump second;
-  model_cfg_t first_cfg;
   longint unsigned cycles;
   bit [31:0] filtered;
   bit [31:0] previous;
@@ -184,16 +183,14 @@ task automatic test_repeat_dump();
   wait_irq(600000);
   u_apb.expect_read(REG_STATUS, 32'h19 | STATUS_INCOMPLETE, 32'h1F | STATUS_INCOMPLETE);
   u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
+  wait_cycles(4);
   check_against_model(entries, first);
   if (first.skipped == 0) tb_error("first dump skipped nothing, the repeat has nothing to add");
   $display("[%0d] first dump: %0d of %0d entries, %0d pages", cycle, first.dumped, entries.size(),
            first.n + 1);
 
-  // recharged capacitors, then a second fault
-  first_cfg = cfg;
-  cfg.generation = first_cfg.generation + 1;
-  cfg.repeat_dump = 1;
-  cfg.pool_pages = first_cfg.pool_pages - (first.n + 1);
+  // recharged capacitors, then a second fault. The repeat dump extends the
+  // first into a chain of two links.
   u_pmic.voltage(3600);
 
   // The filter truncates, so it settles a few codes under the input. The
@@ -213,19 +210,22 @@ task automatic test_repeat_dump();
   fault_until_sealed(600000, cycles);
   read_event_count(EV_REPEAT_DUMP, count);
   if (count != 1) tb_error($sformatf("REPEAT_DUMP count %0d, expected 1", count));
-  check_against_model(entries, second);
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  tb_check::check_dump(second);
+  check_dump_registers(second);
   $display(
-      "[%0d] repeat dump of generation %0d: %0d of %0d entries, sealed %0d cycles after the line dropped",
-      cycle, cfg.generation, second.dumped, entries.size(), cycles);
-  if (second.dumped <= first.dumped) tb_error("the repeat dump holds no more than the first");
+      "[%0d] repeat dump of generation %0d: %0d more of %0d entries from page %0d, sealed %0d cycles after the line dropped",
+      cycle, second.generation, second.dumped, entries.size(), second.first_seq, cycles);
+  if (second.dumped == 0) tb_error("the repeat dump adds nothing to the first");
+  if (second.persisted <= first.persisted) tb_error("the chain holds no more than the first dump");
   if (seals_checked != 2) tb_error($sformatf("%0d seals seen, expected 2", seals_checked));
 
-  // resume takes the repeat dump
+  // resume takes the repeat dump and reaches the pages of both links
   scan.delete();
   pool_scan(scan);
   restart_for_resume(scan);
   resume_and_check(scan, 1);
-  u_apb.expect_read(REG_RESUME_GENERATION, cfg.generation);
+  u_apb.expect_read(REG_RESUME_GENERATION, second.generation);
 endtask
 
 // Pool of one block on each of two dies, four pages a block, and the two
@@ -250,8 +250,8 @@ task automatic load_min_pool();
   cfg.pool_pages = 2 * pages_per_block;
 endtask
 
-// One minimal-pool run, 20 entries: 16 fit next to 2 journal pages, a
-// bitmap page and the seal
+// One minimal-pool run, 20 entries: 8 fit next to 2 journal pages, a
+// bitmap page, 2 tag pages and the seal
 task automatic min_pool_run(string label, int journal_fails, int seal_fails, int expect_failed);
   int used[$];
   model_entry_t entries[$];
@@ -309,8 +309,8 @@ task automatic min_pool_run(string label, int journal_fails, int seal_fails, int
   // model sees
   if (expect_failed == 0 && journal_fails <= 1) begin
     check_against_model(entries, dump);
-    if (dump.skipped != 4)
-      tb_error($sformatf("%s: the model skips %0d entries, the test meant 4", label, dump.skipped));
+    if (dump.skipped != 12)
+      tb_error($sformatf("%s: the model skips %0d entries, the test meant 12", label, dump.skipped));
   end
   fail_rules.delete();
 endtask

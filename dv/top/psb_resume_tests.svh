@@ -65,6 +65,7 @@ task automatic check_resume(model_resume expected);
            value, expected.result, expected.generation, expected.pages);
   u_apb.expect_read(REG_RESUME_PAGES, expected.result == 1 ? expected.pages : 0);
   if (expected.result == 1) u_apb.expect_read(REG_RESUME_GENERATION, expected.generation);
+  u_apb.expect_read(REG_RESUME_NEWEST, expected.newest);
   for (int counter = 0; counter < 8; counter++) begin
     u_apb.read(REG_RESUME_COUNTER0 + 16'(4 * counter), value);
     if (value != expected.counter[counter])
@@ -74,9 +75,7 @@ task automatic check_resume(model_resume expected);
   end
   for (int page = 0; page < expected.pages + 2; page++) begin
     bit [31:0] word;
-    word = 0;
-    if (page < expected.pages && expected.valid[page])
-      word = {1'b1, 3'(expected.ptype[page]), 1'b0, expected.addr[page]};
+    word = expected.manifest_word(page);
     u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
     if (value != word)
       tb_error(

@@ -21,6 +21,9 @@ package psb_tb_pkg;
   localparam bit [15:0] REG_RESUME_STATUS = 16'h060;
   localparam bit [15:0] REG_RESUME_GENERATION = 16'h064;
   localparam bit [15:0] REG_RESUME_PAGES = 16'h068;
+  localparam bit [15:0] REG_DUMP_GENERATION = 16'h06C;
+  localparam bit [15:0] REG_DUMP_LINKS = 16'h070;
+  localparam bit [15:0] REG_RESUME_NEWEST = 16'h074;
   localparam bit [15:0] REG_RESUME_COUNTER0 = 16'h080;
   localparam bit [15:0] REG_EVENT_STATUS = 16'h0A0;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0A4;
@@ -338,19 +341,35 @@ package psb_tb_pkg;
     endfunction
 
     // Every page of the model is on flash exactly once, found by generation
-    // and sequence number, and matches beat for beat
+    // and sequence number, and matches beat for beat. Pages inherited from
+    // earlier links of a chain are looked up under their own generation.
     static function void check_dump(model_dump dump);
       bit [26:0] by_seq[int][$];
+      bit [26:0] earlier[int][$];
       int bad_pages;
       find_pages(dump.generation, by_seq);
+      for (int seq = 0; seq < dump.first_seq; seq++) begin
+        bit [26:0] found[int][$];
+        if (seq > 0 && dump.pages[seq].generation == dump.pages[seq-1].generation) continue;
+        find_pages(dump.pages[seq].generation, found);
+        for (int other = seq; other < dump.first_seq; other++) begin
+          if (dump.pages[other].generation != dump.pages[seq].generation) break;
+          if (found.exists(other)) earlier[other] = found[other];
+        end
+      end
       bad_pages = 0;
       foreach (by_seq[seq])
-      if (seq > dump.n)
-        tb_error(
-            $sformatf(
-            "page %0d of generation %0d beyond the seal (N = %0d)", seq, dump.generation, dump.n));
+      if (seq > dump.n || seq < dump.first_seq)
+        tb_error($sformatf(
+                 "page %0d of generation %0d outside its own pages %0d to %0d",
+                 seq,
+                 dump.generation,
+                 dump.first_seq,
+                 dump.n
+                 ));
+      foreach (earlier[seq]) by_seq[seq] = earlier[seq];
       for (int seq = 0; seq <= dump.n; seq++) begin
-        if (dump.pages[seq].unplaced) begin
+        if (dump.pages[seq].unplaced || seq == dump.n && dump.seal_failed) begin
           if (by_seq.exists(seq))
             tb_error($sformatf("page %0d is on flash but should not be placed", seq));
           continue;
@@ -371,12 +390,14 @@ package psb_tb_pkg;
           unplaced_crcs_from_flash(dump, by_seq[seq][0]);
           check_seal_entries(dump, by_seq[seq][0]);
         end
-        if (compare_page(dump.pages[seq], by_seq[seq][0]) != 0) bad_pages++;
+        // the check of the dump that wrote an inherited page compared it
+        if (seq >= dump.first_seq && compare_page(dump.pages[seq], by_seq[seq][0]) != 0)
+          bad_pages++;
       end
       $display(
-          "[%0d] dump of generation %0d: %0d pages (%0d data, %0d journal, %0d bitmap), %0d bad",
+          "[%0d] dump of generation %0d: %0d pages (%0d data, %0d journal, %0d bitmap, %0d tag) from page %0d, %0d bad",
           cycle, dump.generation, dump.n + 1, dump.data_pages, dump.journal_pages,
-          dump.bitmap_pages, bad_pages);
+          dump.bitmap_pages, dump.tag_pages, dump.first_seq, bad_pages);
     endfunction
 
   endclass

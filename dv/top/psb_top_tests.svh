@@ -226,6 +226,8 @@ task automatic check_dump_registers(model_dump dump);
   u_apb.expect_read(REG_DUMP_SKIPPED, dump.skipped);
   u_apb.expect_read(REG_DUMP_POISONED, dump.poisoned);
   u_apb.expect_read(REG_DUMP_PAGES, dump.n);
+  u_apb.expect_read(REG_DUMP_GENERATION, dump.generation);
+  u_apb.expect_read(REG_DUMP_LINKS, dump.dump_links_word());
 endtask
 
 // Common steps

@@ -390,6 +390,21 @@ module tb_psb_top;
 
   int seals_checked;
 
+  // Generation that the links of a seal give for page seq, or the seal's
+  // own generation when it lists no links
+  function automatic bit [31:0] link_generation(beat_t beats[], int seq);
+    bit [31:0] found;
+    int count;
+    found = beats[2112][63:32];
+    count = payload_word(beats, 1) [37:35];
+    for (int link = 0; link < count && link < CHAIN_LINKS; link++) begin
+      beat_t word;
+      word = payload_word(beats, SEAL_LINK_FIRST + link);
+      if (word[31:0] <= seq) found = word[63:32];
+    end
+    return found;
+  endfunction
+
   function automatic void check_seal(int prog, beat_t beats[]);
     bit [31:0] generation;
     int n;
@@ -429,10 +444,12 @@ module tb_psb_top;
     for (int seq = 0; seq < n; seq++) begin
       bit placed;
       bit unplaced;
+      bit [31:0] owner;
       unplaced = payload_word(beats, SEAL_UNPLACED_FIRST + seq / 64) [seq%64];
-      placed   = 0;
+      owner = link_generation(beats, seq);
+      placed = 0;
       foreach (progs[index]) begin
-        if (progs[index].magic && progs[index].generation == generation && progs[index].seq == seq &&
+        if (progs[index].magic && progs[index].generation == owner && progs[index].seq == seq &&
             progs[index].done && !progs[index].fail)
           placed = 1;
       end
@@ -446,7 +463,10 @@ module tb_psb_top;
     // every acknowledged entry listed now has exactly one status and one home
     foreach (progs[index]) begin
       beat_t page[];
-      if (!progs[index].magic || progs[index].generation != generation || progs[index].ptype != PT_DATA)
+      if (!progs[index].magic || progs[index].ptype != PT_DATA || progs[index].seq >= n ||
+          progs[index].generation != link_generation(
+              beats, progs[index].seq
+          ))
         continue;
       if (!progs[index].done || progs[index].fail || !store.pages.exists(progs[index].addr))
         continue;
@@ -577,6 +597,7 @@ module tb_psb_top;
   `include "psb_top_tests.svh"
   `include "psb_resume_tests.svh"
   `include "psb_fault_tests.svh"
+  `include "psb_repeat_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -605,7 +626,13 @@ module tb_psb_top;
       "min_pool",
       "order_cases",
       "power_cut",
-      "measure_dump"
+      "measure_dump",
+      "repeat_chain",
+      "repeat_recharged",
+      "repeat_cases",
+      "repeat_cut",
+      "tag_pages",
+      "large_tag_pages"
   };
 
   function automatic void finish_test();
@@ -664,5 +691,11 @@ module tb_psb_top;
   `PSB_TEST(order_cases)
   `PSB_TEST(power_cut)
   `PSB_TEST(measure_dump)
+  `PSB_TEST(repeat_chain)
+  `PSB_TEST(repeat_recharged)
+  `PSB_TEST(repeat_cases)
+  `PSB_TEST(repeat_cut)
+  `PSB_TEST(tag_pages)
+  `PSB_TEST(large_tag_pages)
 
 endmodule

@@ -8,7 +8,7 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/psb_dram_bfm.sv dv/top/psb_flash_bfm.sv dv/top/psb_host_bfm.sv dv/top/psb_apb_bfm.sv \
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
-	dv/top/psb_fault_tests.svh dv/top/top.mk $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
+	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/top.mk $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
@@ -23,11 +23,21 @@ TOP_SMALL_TESTS := smoke_dump one_channel all_classes dram_error two_dumps fence
 TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump resume_failed_copy \
 	resume_stop resume_unplaced
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
+TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
-	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS))
+	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
+	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages
 TOP_MEASURE := power-cut measure-dump
+
+# Chains over a full cache: each dump and resume runs for millions of
+# cycles, so they run outside `make test`
+TOP_LONG_TESTS := top-repeat_chain top-repeat_recharged
 .PHONY: top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
-	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) $(TOP_MEASURE)
+	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
+	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(TOP_MEASURE) $(TOP_LONG_TESTS) \
+	top-long
+
+top-long: $(TOP_LONG_TESTS)
 
 $(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
 	@mkdir -p $(@D)
@@ -134,6 +144,24 @@ top-min_pool: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-order_cases: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,order_cases,small,32,+timeout=8000000)
+
+top-repeat_chain: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_chain,small,34,+timeout=12000000)
+
+top-repeat_recharged: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_recharged,small,35,+timeout=14000000)
+
+top-repeat_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_cases,small,36,+timeout=12000000)
+
+top-repeat_cut: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_cut,small,37,+timeout=6000000)
+
+top-tag_pages: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,tag_pages,small,38,+timeout=4000000)
+
+top-large_tag_pages: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_tag_pages,large,39,+timeout=6000000)
 
 # 2,000 power cuts in POWER_CUT_JOBS simulator runs over separate trial
 # ranges. At least 1,990 resumes must agree with the model.
