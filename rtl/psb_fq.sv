@@ -8,7 +8,8 @@ module psb_fq #(
     parameter int DIES      = 4,
     parameter int LANES     = 2,
     parameter int DECODERS  = 2,
-    parameter int MAX_PAGES = 2304
+    parameter int MAX_PAGES = 2304,
+    parameter int ENTRIES   = 8192
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -85,6 +86,7 @@ module psb_fq #(
   localparam int DIE_SLOTS = CHANNELS * MAX_DIES;
   localparam int CHAN_IW = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int SLOT_AW = $clog2(DIE_SLOTS);
+  localparam int TAG_PAGES = ENTRIES / TAG_ENTRIES_PER_PAGE;
 
   logic                                            run_r;
 
@@ -139,8 +141,9 @@ module psb_fq #(
   end
 
   psb_fq_pool #(
-      .CHANNELS(CHANNELS),
-      .DIES    (DIES)
+      .CHANNELS (CHANNELS),
+      .DIES     (DIES),
+      .TAG_PAGES(TAG_PAGES)
   ) u_pool (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

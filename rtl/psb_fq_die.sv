@@ -1,7 +1,8 @@
 // Die cursors and pool space. Every die walks its pool list and then the
 // reserve blocks listed for it, one block at a time, and a refill engine
 // loads the next block number whenever a die fills or abandons its block.
-// We also keep the pool pages left, reserve excluded, for the free count.
+// We also keep the pool pages left, reserve excluded, for the free count
+// and to tell when the ordinary pool is used up.
 module psb_fq_die
   import psb_pkg::*;
   import psb_fq_pkg::*;
@@ -43,6 +44,7 @@ module psb_fq_die
     output logic       [DIE_SLOTS-1:0]              o_free_reserve,
     output logic                                    o_maybe_pool,
     output logic                                    o_maybe_any,
+    output logic                                    o_pool_empty,
     output logic       [SEQ_CNT_W-1:0]              o_free_pages,
     output logic                                    o_retired
 );
@@ -80,6 +82,7 @@ module psb_fq_die
   logic          [   DIE_SLOTS-1:0]                   free_reserve_r;
   logic                                               maybe_pool_r;
   logic                                               maybe_any_r;
+  logic                                               pool_empty_r;
   logic          [   SEQ_CNT_W-1:0]                   free_pages_r;
 
   for (genvar slot = 0; slot < DIE_SLOTS; slot++) begin : g_enabled
@@ -226,8 +229,10 @@ module psb_fq_die
       free_reserve_r <= '0;
       maybe_pool_r   <= 1'b0;
       maybe_any_r    <= 1'b0;
+      pool_empty_r   <= 1'b1;
       free_pages_r   <= '0;
     end else begin
+      pool_empty_r <= pool_left_nxt == '0;
       maybe_pool_r <= 1'b0;
       maybe_any_r  <= 1'b0;
       for (int slot = 0; slot < DIE_SLOTS; slot++) begin
@@ -256,6 +261,7 @@ module psb_fq_die
   assign o_free_reserve = free_reserve_r;
   assign o_maybe_pool   = maybe_pool_r;
   assign o_maybe_any    = maybe_any_r;
+  assign o_pool_empty   = pool_empty_r;
   assign o_free_pages   = free_pages_r;
   assign o_retired      = retired_r;
 
@@ -273,6 +279,11 @@ module psb_fq_die
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_place |-> state_r[i_place_slot] == DS_POOL || state_r[i_place_slot] == DS_RESERVE)
   else $error("psb_fq_die placement on a die without a block");
+
+  // a die in a pool block has pages left in it, so the pool is not used up
+  a_pool_empty_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_empty_r |-> !(|(free_pool_r)))
+  else $error("psb_fq_die pool counted as used up with a pool block open");
 
   a_refill_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

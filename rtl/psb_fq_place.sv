@@ -2,8 +2,10 @@
 // page goes to an idle die picked round-robin (channel first) and to a free
 // lane, one program per die, pages in block order. A failed program abandons
 // its block and leaves the job in its table slot until a retarget sends it
-// again, at most three times. Every job ends in one completion, which the die
-// owes until psb_fq_done sends it, so statuses never wait for ckpt.
+// again, at most three times. Tag pages and the seal may start on a reserve
+// block once the ordinary pool is used up, and retargets whenever no pool die
+// is free. Every job ends in one completion, which the die owes until
+// psb_fq_done sends it, so statuses never wait for ckpt.
 module psb_fq_place
   import psb_pkg::*;
   import psb_fq_pkg::*;
@@ -130,6 +132,7 @@ module psb_fq_place
   logic        [DIE_SLOTS-1:0]                 free_reserve;
   logic                                        maybe_pool;
   logic                                        maybe_any;
+  logic                                        pool_empty;
 
   // job queue
   logic                                        job_fifo_valid;
@@ -295,7 +298,7 @@ module psb_fq_place
   assign target_die = target_r[DIE_W-1:0];
   assign write_ok = !busy_r[target_r] && i_chan_ok[lane_r][CHAN_IW'(target_chan)] &&
       (die_state_r[target_r] == DS_POOL ||
-       (die_state_r[target_r] == DS_RESERVE && kind_any_r)) &&
+       (die_state_r[target_r] == DS_RESERVE && kind_any_r && (retarget_src_r || pool_empty))) &&
       !(held_r[target_r] && !(retarget_src_r && target_r == src_slot_r));
   assign dispatch = disp_state_r == D_WRITE && write_ok;
   assign disp_done_grant = disp_state_r == D_UNPLACED && done_unplaced_ready;
@@ -339,13 +342,18 @@ module psb_fq_place
       disp_state_r <= disp_state_nxt;
       case (disp_state_r)
         D_IDLE: begin
-          lane_r         <= lane_pick;
+          lane_r <= lane_pick;
           retarget_src_r <= held_r != '0;
-          src_slot_r     <= retarget_pick;
-          kind_any_r     <= held_r != '0 || job_fifo_head.hdr.ptype == PT_SEAL;
+          src_slot_r <= retarget_pick;
+          kind_any_r     <= held_r != '0 || job_fifo_head.hdr.ptype == PT_SEAL ||
+              job_fifo_head.hdr.ptype == PT_TAG;
         end
         D_MASK: begin
-          pick_mask_r   <= to_order(kind_any_r && pool_mask == '0 ? any_mask : pool_mask);
+          if (retarget_src_r) begin
+            pick_mask_r <= to_order(pool_mask == '0 ? any_mask : pool_mask);
+          end else begin
+            pick_mask_r <= to_order(kind_any_r && pool_empty ? any_mask : pool_mask);
+          end
           unplaceable_r <= kind_any_r ? !maybe_any : !maybe_pool;
         end
         D_PICK:  target_r <= to_slot(pick_position);
@@ -511,6 +519,7 @@ module psb_fq_place
       .o_free_reserve (free_reserve),
       .o_maybe_pool   (maybe_pool),
       .o_maybe_any    (maybe_any),
+      .o_pool_empty   (pool_empty),
       .o_free_pages   (o_free_pages),
       .o_retired      (o_die_retired)
   );
@@ -625,7 +634,7 @@ module psb_fq_place
   assert property (p_retarget_bound)
   else $error("psb_fq_place more than three retargets");
 
-  // first attempts use pool blocks only
+  // first attempts of data, journal and bitmap pages use pool blocks only
   property p_reserve_use;
     @(posedge i_clk) disable iff (!i_rst_n)
         dispatch && die_state_r[target_r] == DS_RESERVE |-> kind_any_r;
@@ -633,6 +642,19 @@ module psb_fq_place
   a_reserve_use :
   assert property (p_reserve_use)
   else $error("psb_fq_place first attempt on a reserve block");
+
+  // a tag page or the seal starts on a reserve block only on a used-up pool
+  property p_tag_reserve_late;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        dispatch && !retarget_src_r && die_state_r[target_r] == DS_RESERVE |->
+        pool_empty && (job_r.hdr.ptype == PT_TAG || job_r.hdr.ptype == PT_SEAL);
+  endproperty
+  a_tag_reserve_late :
+  assert property (p_tag_reserve_late)
+  else
+    $error(
+        "psb_fq_place page of type %0d on a reserve block with pool pages left", job_r.hdr.ptype
+    );
 
   // the committed count is the job queue's fill
   property p_committed_count;

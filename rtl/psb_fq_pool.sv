@@ -8,13 +8,14 @@ module psb_fq_pool
 #(
     parameter  int CHANNELS  = 16,
     parameter  int DIES      = 4,
+    parameter  int TAG_PAGES = 2,
     localparam int DIE_SLOTS = CHANNELS * MAX_DIES,
     localparam int ENTRIES_N = DIE_SLOTS * POOL_LIST,
     localparam int ENTRY_AW  = $clog2(ENTRIES_N)
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // geometry fields only
+    /* verilator lint_off UNUSEDSIGNAL */  // geometry and bitmap fields only
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -44,6 +45,7 @@ module psb_fq_pool
   localparam int GROUPS = (DIE_SLOTS + GROUP - 1) / GROUP;
   localparam int GROUP_SUM_W = POOL_COUNT_W + 3;
   localparam int BLOCK_SUM_W = POOL_COUNT_W + DIE_SLOT_W;
+  localparam int FLOOR_W = 32 - $clog2(PAYLOAD_BYTES) + 2;
 
   typedef enum logic [1:0] {
     W_IDLE,
@@ -87,6 +89,7 @@ module psb_fq_pool
   logic       [    RESERVES-1:0]                   reserve_usable;
   logic                                            reserve_pair;
   logic                                            pool_ok_r;
+  logic       [     FLOOR_W-1:0]                   floor_r;
 
   // window decode
   always_comb begin
@@ -238,8 +241,9 @@ module psb_fq_pool
     end
   end
 
-  // A reserve block counts only on an enabled die, and two of them must sit
-  // on different dies.
+  // ARM needs room for the tag pages, the bitmap pages and one more page,
+  // and a reserve block counts only on an enabled die, and two of them must
+  // sit on different dies.
   always_comb begin
     for (int index = 0; index < RESERVES; index++) begin
       reserve_usable[index] = reserve_r[index].valid &&
@@ -262,9 +266,15 @@ module psb_fq_pool
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      floor_r   <= '0;
       pool_ok_r <= 1'b0;
     end else begin
-      pool_ok_r <= block_sum_r != '0 && reserve_pair;
+      floor_r <= FLOOR_W'(TAG_PAGES + 1) + FLOOR_W'(i_cfg.bitmap_len[31:$clog2(
+          PAYLOAD_BYTES
+      )]) + FLOOR_W'(|i_cfg.bitmap_len[$clog2(
+          PAYLOAD_BYTES
+      )-1:0]);
+      pool_ok_r <= FLOOR_W'(pool_pages_r) >= floor_r && reserve_pair;
     end
   end
 
@@ -285,6 +295,15 @@ module psb_fq_pool
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_fq_pool window active in reset");
+
+  property p_floor_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pool_ok |-> $past(
+        pool_pages_r
+    ) >= POOL_PAGES_W'(TAG_PAGES + 1);
+  endproperty
+  a_floor_kept :
+  assert property (p_floor_kept)
+  else $error("psb_fq_pool pool valid without room for the tag pages");
 
   for (genvar slot = 0; slot < DIE_SLOTS; slot++) begin : g_count_bound
     a_count_bound :

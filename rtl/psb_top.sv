@@ -446,7 +446,8 @@ module psb_top
       .DIES     (DIES),
       .LANES    (LANES),
       .DECODERS (DECODERS),
-      .MAX_PAGES(MAX_PAGES)
+      .MAX_PAGES(MAX_PAGES),
+      .ENTRIES  (ENTRIES)
   ) u_fq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -8,8 +8,8 @@ FQ_VERILATOR = $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --x-assig
 	--x-initial unique --timescale 1ns/1ps -Idv/fq --top-module tb_psb_fq \
 	$(wildcard $(RTL)/*.vlt)
 
-# Builds as name:CHANNELS:DIES:LANES:DECODERS:MAX_PAGES, runs as name:seed:dumps
-FQ_SIZES := small:8:4:1:1:768 large:16:4:2:2:2304
+# Builds as name:CHANNELS:DIES:LANES:DECODERS:MAX_PAGES:ENTRIES, runs as name:seed:dumps
+FQ_SIZES := small:8:4:1:1:768:2048 large:16:4:2:2:2304:8192
 FQ_RUNS := small:1:4 small:2:4 large:1:3
 
 UNIT_TESTS += test-fq
@@ -22,7 +22,7 @@ test-fq:
 	for size in $(FQ_SIZES); do \
 		name=$${size%%:*}; set -- $$(echo $${size#*:} | tr ':' ' '); \
 		rm -f $(FQ_BUILD)/$$name/Vtb_psb_fq; \
-		if ! $(FQ_VERILATOR) -GCHANNELS=$$1 -GDIES=$$2 -GLANES=$$3 -GDECODERS=$$4 -GMAX_PAGES=$$5 \
+		if ! $(FQ_VERILATOR) -GCHANNELS=$$1 -GDIES=$$2 -GLANES=$$3 -GDECODERS=$$4 -GMAX_PAGES=$$5 -GENTRIES=$$6 \
 			--Mdir $(FQ_BUILD)/$$name $(FQ_RTL) $(FQ_TB) > $(FQ_BUILD)/$$name.build.log 2>&1; then \
 			grep -m 10 '%Error' $(FQ_BUILD)/$$name.build.log; \
 			echo "fq $$name: build failed, log in $(FQ_BUILD)/$$name.build.log"; \

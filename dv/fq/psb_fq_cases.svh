@@ -56,6 +56,7 @@ task automatic case_begin(string name);
   case_name   = name;
   case_errors = 0;
   case_stop   = 1'b0;
+  plan_tags   = 0;
   $display("case %s", name);
 endtask
 
@@ -158,11 +159,18 @@ task automatic arm();
   if (int'(free_pages) != total_pool)
     fail($sformatf("o_free_pages %0d after ARM, pool holds %0d pages", free_pages, total_pool));
   if (!fq_idle) fail("o_idle low after ARM with nothing queued");
-  if (!pool_ok) fail("o_pool_ok low for a valid pool");
+  if (pool_ok !== (total_pool >= pool_floor()))
+    fail($sformatf("o_pool_ok %b for %0d pool pages, floor %0d", pool_ok, total_pool, pool_floor()
+         ));
   free_check_on = 1'b1;
   idle_check_on = 1'b1;
   last_change   = cycle;
 endtask
+
+// ARM needs the tag pages, the bitmap pages and one more page in the pool
+function automatic int pool_floor();
+  return TAG_PAGES + int'((cfg.bitmap_len + 32'(PAYLOAD_BYTES - 1)) / 32'(PAYLOAD_BYTES)) + 1;
+endfunction
 
 function automatic page_job_t make_job(page_type_e ptype, int index);
   page_job_t made;
@@ -194,6 +202,12 @@ function automatic page_job_t make_job(page_type_e ptype, int index);
       made.src = SRC_BITMAP;
       made.src_offset = made.hdr.offset;
     end
+    PT_TAG: begin
+      made.hdr.offset = 32'(PAYLOAD_BYTES * index);
+      made.hdr.valid_len = 32'(PAYLOAD_BYTES);
+      made.src = SRC_TAGS;
+      made.src_offset = made.hdr.offset;
+    end
     default: begin
       made.hdr.valid_len = 32'(PAYLOAD_BYTES);
       made.src = SRC_SEAL;
@@ -210,8 +224,10 @@ function automatic void plan_dump(int data_pages, int journal_pages, int bitmap_
   plan_q.push_back('{job: make_job(PT_JOURNAL, i), data: 1'b0, seal: 1'b0});
   for (int i = 0; i < bitmap_pages; i++)
   plan_q.push_back('{job: make_job(PT_BITMAP, i), data: 1'b0, seal: 1'b0});
+  for (int i = 0; i < plan_tags; i++)
+  plan_q.push_back('{job: make_job(PT_TAG, i), data: 1'b0, seal: 1'b0});
   if (seal) plan_q.push_back('{job: make_job(PT_SEAL, 0), data: 1'b0, seal: 1'b1});
-  need_after_data = journal_pages + bitmap_pages + (seal ? 1 : 0);
+  need_after_data = journal_pages + bitmap_pages + plan_tags + (seal ? 1 : 0);
 endfunction
 
 // Checks once every job of the dump has completed
@@ -497,7 +513,7 @@ task automatic case_pool_ok();
   reset_dut();
   pace_full();
   cfg_defaults();
-  geometry(MAX_CHANNELS'((1 << CHANNELS) - 1), 4, 4);
+  geometry(MAX_CHANNELS'((1 << CHANNELS) - 1), 4, 16);
   pool_clear();
   pool_ok_step("an empty pool", 1'b0);
   pool_count[0][0] = 1;
@@ -529,7 +545,7 @@ task automatic case_pool_ok();
   pool_ok_step("a full list of 16 blocks", 1'b1);
 
   // Blocks and reserves that the enabled dies cannot use
-  geometry(MAX_CHANNELS'(3), 2, 4);
+  geometry(MAX_CHANNELS'(3), 2, 16);
   pool_clear();
   pool_count[2][0] = 2;
   pool_count[0][3] = 2;
@@ -543,6 +559,27 @@ task automatic case_pool_ok();
   pool_ok_step("one of two reserve blocks on a disabled die", 1'b0);
   reserve_set(1, 1, 1, 51);
   pool_ok_step("reserve blocks on two enabled dies", 1'b1);
+
+  // The pool must hold the tag pages, the bitmap pages and one more page.
+  // With one page a block, 20 KiB of bitmap takes two pages.
+  cfg.bitmap_len = 32'(20 * 1024);
+  geometry(MAX_CHANNELS'(3), 2, 1);
+  pool_clear();
+  reserve_set(0, 0, 0, 60);
+  reserve_set(1, 1, 1, 61);
+  pool_count[0][0] = TAG_PAGES + 3;
+  for (int k = 0; k < TAG_PAGES + 3; k++) pool_block[0][0][k] = 70 + k;
+  pool_ok_step("a pool of exactly the tag, bitmap and one more page", 1'b1);
+  pool_count[0][0] = TAG_PAGES + 2;
+  pool_ok_step("a pool one page short of the floor", 1'b0);
+  pool_count[1][1] = 1;
+  pool_block[1][1][0] = 90;
+  pool_ok_step("the missing page on another die", 1'b1);
+  cfg.bitmap_len = 32'(20 * 1024 + 16 * 1024);
+  pool_ok_step("a bitmap one page longer", 1'b0);
+  cfg.bitmap_len = 32'(16 * 1024);
+  pool_ok_step("a bitmap of exactly one page", 1'b1);
+  cfg_defaults();
   case_end();
 endtask
 
@@ -905,6 +942,60 @@ task automatic case_unplaced_seal_on_reserve();
   case_end();
 endtask
 
+// Tag pages and the seal take a reserve block only once the ordinary pool is
+// used up. One die has a pool block of two pages and three dies hold only a
+// reserve block, so the first tag page must wait for the pool die rather
+// than go to an idle reserve die.
+task automatic case_tags_on_reserve();
+  int on_reserve;
+  int tag_first;
+  case_begin("tags_on_reserve");
+  reset_dut();
+  pace_full();
+  no_failures();
+  cfg_defaults();
+  geometry(two_channels(), 2, 2);
+  pool_clear();
+  pool_count[0][0] = 1;
+  pool_block[0][0][0] = 210;
+  reserve_set(0, 0, 0, 3010);
+  reserve_set(1, 1, 0, 3011);
+  reserve_set(2, 0, 1, 3012);
+  reserve_set(3, 1, 1, 3013);
+  pool_load();
+  arm();
+  plan_tags = TAG_PAGES;
+  run_dump(2, 0, 1, 1'b1, 600_000);
+  if (!case_stop) begin
+    on_reserve = 0;
+    tag_first  = -1;
+    for (int s = 0; s < next_seq; s++) begin
+      if (job_tab[s].hdr.ptype == PT_TAG && tag_first < 0) tag_first = s;
+      if (job_state[s] != JOB_PLACED)
+        fail($sformatf(
+             "sequence %0d (type %0d) ended in state %s",
+             s,
+             job_tab[s].hdr.ptype,
+             job_state[s].name()
+             ));
+      else if (job_tab[s].hdr.ptype == PT_TAG && is_reserve_addr(job_addr[s])) on_reserve++;
+    end
+    if (data_issued != 0) fail($sformatf("%0d data pages issued with no room", data_issued));
+    if (tag_first < 0 || is_reserve_addr(job_addr[tag_first]))
+      fail("the first tag page did not take the last pool page");
+    if (on_reserve != TAG_PAGES - 1)
+      fail($sformatf(
+           "%0d of %0d tag pages on reserve blocks, expected %0d",
+           on_reserve,
+           TAG_PAGES,
+           TAG_PAGES - 1
+           ));
+    if (seal_seq < 0 || !is_reserve_addr(job_addr[seal_seq]))
+      fail("the seal did not go to a reserve block");
+  end
+  case_end();
+endtask
+
 // Directed case 5: statuses held back, one of them a failure. The seal
 // must wait for the retarget, which needs o_idle low until then.
 task automatic case_held_statuses();
@@ -1207,6 +1298,7 @@ task automatic case_random(int dumps);
     for (int c = 0; c < CHANNELS; c++)
     for (int d = 0; d < MAX_DIES; d++) if (die_enabled(c, d)) budget += pool_count[c][d] * ppb;
     data_pages = between(1, budget < 36 ? budget : 36);
+    plan_tags  = chance(50) ? TAG_PAGES : 0;
     run_dump(data_pages, below(3), below(2), 1'b1, 3_000_000);
     note($sformatf(
          "%0d dies, %0d pages a block, %0d pool pages: %0d data pages, %0d skipped, %0d failures",

@@ -784,8 +784,11 @@ function automatic void identify(int chan, ref program_t write_op, input logic [
          ));
   if (job_programs[seq] >= MAX_ATTEMPTS)
     fail($sformatf("sequence %0d programmed a %0dth time", seq, job_programs[seq] + 1));
+  // Only the seal and tag pages start on a reserve block, and only once the
+  // ordinary pool is used up
   reserve = is_reserve_addr(write_op.addr);
-  if (reserve && job_programs[seq] == 0 && job_tab[seq].hdr.ptype != PT_SEAL)
+  if (reserve && job_programs[seq] == 0 && job_tab[seq].hdr.ptype != PT_SEAL &&
+      job_tab[seq].hdr.ptype != PT_TAG)
     fail($sformatf(
          "first attempt of sequence %0d (type %0d) on reserve block %s",
          seq,
@@ -793,6 +796,16 @@ function automatic void identify(int chan, ref program_t write_op, input logic [
          addr_text(
              write_op.addr
          )
+         ));
+  else if (reserve && job_programs[seq] == 0 && pool_left() != 0)
+    fail($sformatf(
+         "first attempt of sequence %0d (type %0d) on reserve block %s with %0d pool pages left",
+         seq,
+         job_tab[seq].hdr.ptype,
+         addr_text(
+             write_op.addr
+         ),
+         pool_left()
          ));
   job_programs[seq]++;
   if (attempt > 0) seen_retargets++;

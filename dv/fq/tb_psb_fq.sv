@@ -6,7 +6,8 @@ module tb_psb_fq #(
     parameter int DIES      = 4,
     parameter int LANES     = 1,
     parameter int DECODERS  = 1,
-    parameter int MAX_PAGES = 768
+    parameter int MAX_PAGES = 768,
+    parameter int ENTRIES   = 2048
 );
   import psb_pkg::*;
   import psb_fq_tb_pkg::*;
@@ -25,6 +26,7 @@ module tb_psb_fq #(
   localparam int CMD_DEPTH = 4;
   localparam int DATA_GAP = 4;
   localparam longint WATCHDOG_CYCLES = 40_000_000;
+  localparam int TAG_PAGES = ENTRIES / TAG_ENTRIES_PER_PAGE;
 
   // DUT ports
   logic                                    clk = 1'b0;
@@ -91,7 +93,8 @@ module tb_psb_fq #(
       .DIES     (DIES),
       .LANES    (LANES),
       .DECODERS (DECODERS),
-      .MAX_PAGES(MAX_PAGES)
+      .MAX_PAGES(MAX_PAGES),
+      .ENTRIES  (ENTRIES)
   ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -308,6 +311,7 @@ module tb_psb_fq #(
   longint             job_gap_until;
   int                 next_seq;
   int                 need_after_data;
+  int                 plan_tags;
   bit                 data_stopped;
   int                 data_skipped;
   int                 data_issued;
@@ -436,6 +440,7 @@ module tb_psb_fq #(
     case_fail_erased_next_block(0);
     case_fail_erased_next_block(1);
     case_unplaced_seal_on_reserve();
+    case_tags_on_reserve();
     case_held_statuses();
     case_exhaust();
     case_reset_traffic();
