@@ -47,10 +47,13 @@ module psb_wcq_formal
 
   // only the record's entry, class and last flag are checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    ins_rsp_ok;
-  entry_rec_t              rec;
-  logic                    ready;
-  logic       [EVENTS-1:0] events;
+  logic                        ins_rsp_ok;
+  entry_rec_t                  rec;
+  logic                        ready;
+  logic       [    EVENTS-1:0] events;
+  logic                        tag_listed;
+  logic       [HOST_TAG_W-1:0] tag_host_tag;
+  logic       [   STAMP_W-1:0] tag_stamp;
   /* verilator lint_on UNUSEDSIGNAL */
 
   psb_wcq #(
@@ -77,6 +80,11 @@ module psb_wcq_formal
       .o_rec_valid    (o_rec_valid),
       .i_rec_ready    (i_rec_ready),
       .o_rec          (rec),
+      .i_tag_read     (1'b0),
+      .i_tag_entry    ('0),
+      .o_tag_listed   (tag_listed),
+      .o_tag_host_tag (tag_host_tag),
+      .o_tag_stamp    (tag_stamp),
       .o_class_count  (o_class_count),
       .o_ready        (ready),
       .o_busy         (o_busy),

@@ -2,12 +2,15 @@
 // 64-bit payload stream (psb_rdma_lane), and here we share the AR channel
 // between the lanes, keep the count of reads outstanding, steer R beats to
 // their lane by ID and hand the seal stream from ckpt to whichever lane is
-// carrying the seal page.
+// carrying the seal page. Tag pages are read from wcq's entry RAMs, which
+// have one port, so one tag page streams at a time and a second lane with a
+// tag page waits at its token until the first one ends.
 module psb_rdma
   import psb_pkg::*;
 #(
     parameter int LANES      = 1,
-    parameter int AXI_DATA_W = 128
+    parameter int AXI_DATA_W = 128,
+    parameter int ENTRIES    = 2048
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,6 +50,13 @@ module psb_rdma
     input  logic [BEAT_W-1:0] i_seal_data,
     input  logic              i_seal_last,
 
+    // tag page reads from wcq, answered in the next cycle
+    output logic                  o_tag_read,
+    output logic [   ENTRY_W-1:0] o_tag_entry,
+    input  logic                  i_tag_listed,
+    input  logic [HOST_TAG_W-1:0] i_tag_host_tag,
+    input  logic [   STAMP_W-1:0] i_tag_stamp,
+
     output logic [EVENTS-1:0] o_events
 );
 
@@ -58,11 +68,28 @@ module psb_rdma
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
+  localparam int TAG_READS_W = $clog2(TAG_ENTRIES_PER_PAGE + 1);
+  localparam int TAG_INDEX_W = ENTRY_W + 1;
+  localparam int TAG_FIFO_DEPTH = 2;
+  localparam int TAG_COUNT_W = $clog2(TAG_FIFO_DEPTH + 1);
+
   typedef enum logic [1:0] {
     SEAL_IDLE,
     SEAL_START,
     SEAL_STREAM
   } seal_state_e;
+
+  typedef enum logic {
+    TAG_IDLE,
+    TAG_STREAM
+  } tag_state_e;
+
+  // one entry of a tag page, zero when it is not listed
+  typedef struct packed {
+    logic                  listed;
+    logic [HOST_TAG_W-1:0] host_tag;
+    logic [STAMP_W-1:0]    stamp;
+  } tag_word_t;
 
   // AR stage
   logic [LANES-1:0] lane_ar_valid;
@@ -98,6 +125,9 @@ module psb_rdma
   logic [LANES-1:0] lane_pl_poison;
   logic [LANES-1:0] lane_seal_wait;
   logic [LANES-1:0] lane_seal_done;
+  logic [LANES-1:0] lane_tag_wait;
+  logic [LANES-1:0][ENTRY_W-1:0] lane_tag_base;
+  logic [LANES-1:0] lane_tag_done;
 
   // seal hand-off
   seal_state_e seal_state_r;
@@ -114,6 +144,28 @@ module psb_rdma
   logic seal_push;
   logic seal_pop;
   logic seal_pop_ready;
+
+  // tag stream
+  tag_state_e tag_state_r;
+  logic [LANE_IDX_W-1:0] tag_lane_r;
+  logic [LANE_IDX_W-1:0] tag_turn_r;
+  logic tag_found;
+  logic [LANE_IDX_W-1:0] tag_pick;
+  logic [TAG_INDEX_W-1:0] tag_index_r;
+  logic [TAG_READS_W-1:0] tag_reads_r;
+  logic tag_issue;
+  logic tag_in_range;
+  logic tag_pending_r;
+  logic tag_pending_in_range_r;
+  tag_word_t tag_push_data;
+  logic tag_fifo_valid;
+  tag_word_t tag_fifo_out;
+  logic [TAG_COUNT_W-1:0] tag_fifo_count;
+  logic tag_half_r;
+  logic [SEAL_COUNT_W-1:0] tag_out_r;
+  logic [BEAT_W-1:0] tag_beat;
+  logic tag_take;
+  logic tag_last;
 
   // R is never stalled, because every burst has its ring space reserved
   // before its request goes out. Tying it to the reset keeps it high from
@@ -193,7 +245,10 @@ module psb_rdma
         .o_pl_data  (lane_pl_data[lane]),
         .o_pl_poison(lane_pl_poison[lane]),
         .o_seal_wait(lane_seal_wait[lane]),
-        .i_seal_done(lane_seal_done[lane])
+        .i_seal_done(lane_seal_done[lane]),
+        .o_tag_wait (lane_tag_wait[lane]),
+        .o_tag_base (lane_tag_base[lane]),
+        .i_tag_done (lane_tag_done[lane])
     );
   end
 
@@ -257,12 +312,78 @@ module psb_rdma
     endcase
   end
 
+  // Tag stream: one wcq read per entry, two beats per entry. Reads run
+  // ahead while the entry FIFO and the read in flight leave room, which
+  // keeps the page free of bubbles.
+  always_comb begin
+    tag_found = 1'b0;
+    tag_pick  = '0;
+    for (int step = LANES - 1; step >= 0; step--) begin
+      int lane;
+      lane = 32'(tag_turn_r) + step;
+      if (lane >= LANES) lane = lane - LANES;
+      if (lane_tag_wait[lane]) begin
+        tag_found = 1'b1;
+        tag_pick  = LANE_IDX_W'(lane);
+      end
+    end
+  end
+
+  assign tag_issue = tag_state_r == TAG_STREAM &&
+      tag_reads_r != TAG_READS_W'(TAG_ENTRIES_PER_PAGE) &&
+      (32'(tag_fifo_count) + 32'(tag_pending_r) < TAG_FIFO_DEPTH);
+  assign tag_in_range = tag_index_r < TAG_INDEX_W'(ENTRIES);
+  assign o_tag_read = tag_issue && tag_in_range;
+  assign o_tag_entry = tag_index_r[ENTRY_W-1:0];
+
+  always_comb begin
+    tag_push_data = '0;
+    if (tag_pending_in_range_r && i_tag_listed) begin
+      tag_push_data = '{listed: 1'b1, host_tag: i_tag_host_tag, stamp: i_tag_stamp};
+    end
+  end
+
+  psb_fifo #(
+      .WIDTH($bits(tag_word_t)),
+      .DEPTH(TAG_FIFO_DEPTH)
+  ) u_tag_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(tag_pending_r),
+      // the read credit above keeps room for every pending read
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_push_data (tag_push_data),
+      .o_pop_valid (tag_fifo_valid),
+      .i_pop_ready (tag_take && tag_half_r),
+      .o_pop_data  (tag_fifo_out),
+      .o_count     (tag_fifo_count)
+  );
+
+  // beat 2i is the host tag, beat 2i + 1 the listed bit over the stamp
+  assign tag_beat = tag_half_r ?
+      {{(BEAT_W - STAMP_W - 1) {1'b0}}, tag_fifo_out.listed, tag_fifo_out.stamp} :
+      tag_fifo_out.host_tag;
+  assign tag_take = tag_state_r == TAG_STREAM && tag_fifo_valid && i_pl_ready[tag_lane_r];
+  assign tag_last = tag_take && tag_out_r == SEAL_COUNT_W'(PAYLOAD_BEATS - 1);
+
+  always_comb begin
+    lane_tag_done = '0;
+    lane_tag_done[tag_lane_r] = tag_last;
+  end
+
   // payload mux
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (seal_state_r == SEAL_STREAM && seal_lane_r == LANE_IDX_W'(lane)) begin
         o_pl_valid[lane]    = seal_fifo_valid;
         o_pl_data[lane]     = seal_fifo_out;
+        o_pl_poison[lane]   = 1'b0;
+        lane_pl_ready[lane] = 1'b0;
+      end else if (tag_state_r == TAG_STREAM && tag_lane_r == LANE_IDX_W'(lane)) begin
+        o_pl_valid[lane]    = tag_fifo_valid;
+        o_pl_data[lane]     = tag_beat;
         o_pl_poison[lane]   = 1'b0;
         lane_pl_ready[lane] = 1'b0;
       end else begin
@@ -293,6 +414,13 @@ module psb_rdma
       seal_lane_r   <= '0;
       seal_in_r     <= '0;
       seal_out_r    <= '0;
+      tag_state_r   <= TAG_IDLE;
+      tag_lane_r    <= '0;
+      tag_turn_r    <= '0;
+      tag_reads_r   <= '0;
+      tag_pending_r <= 1'b0;
+      tag_half_r    <= 1'b0;
+      tag_out_r     <= '0;
     end else begin
       ar_valid_r    <= ar_load || (ar_valid_r && !i_axi_arready);
       reads_r       <= reads_nxt;
@@ -318,7 +446,31 @@ module psb_rdma
         seal_in_r  <= seal_in_r + SEAL_COUNT_W'(seal_push);
         seal_out_r <= seal_out_r + SEAL_COUNT_W'(seal_pop);
       end
+
+      // tag page, from its token to its last beat
+      tag_pending_r <= tag_issue;
+      if (tag_state_r == TAG_IDLE) begin
+        tag_reads_r <= '0;
+        tag_half_r  <= 1'b0;
+        tag_out_r   <= '0;
+        if (tag_found) begin
+          tag_state_r <= TAG_STREAM;
+          tag_lane_r  <= tag_pick;
+          tag_turn_r  <= (32'(tag_pick) == LANES - 1) ? '0 : tag_pick + 1'b1;
+        end
+      end else begin
+        tag_reads_r <= tag_reads_r + TAG_READS_W'(tag_issue);
+        tag_half_r  <= tag_half_r ^ tag_take;
+        tag_out_r   <= tag_out_r + SEAL_COUNT_W'(tag_take);
+        if (tag_last) tag_state_r <= TAG_IDLE;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tag_state_r == TAG_IDLE) tag_index_r <= TAG_INDEX_W'(lane_tag_base[tag_pick]);
+    else if (tag_issue) tag_index_r <= tag_index_r + 1'b1;
+    if (tag_issue) tag_pending_in_range_r <= tag_in_range;
   end
 
   // request and beat registers, qualified by their valid bits
@@ -350,7 +502,7 @@ module psb_rdma
 
   property p_quiet_in_reset;
     @(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_seal_start_valid && !o_seal_ready &&
-        (o_pl_valid == '0) && (o_job_ready == '0);
+        (o_pl_valid == '0) && (o_job_ready == '0) && !o_tag_read;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
@@ -410,6 +562,64 @@ module psb_rdma
   a_seal_last :
   assert property (p_seal_last)
   else $error("psb_rdma seal stream last flag not on beat %0d", PAYLOAD_BEATS - 1);
+
+  // Each tag page is exactly 2,048 beats of the tag stream, and the tag
+  // FIFO has room for every read that was let go.
+  logic [SEAL_COUNT_W:0] sva_tag_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || tag_state_r == TAG_IDLE) sva_tag_beats_r <= '0;
+    else if (o_pl_valid[tag_lane_r] && i_pl_ready[tag_lane_r])
+      sva_tag_beats_r <= sva_tag_beats_r + 1'b1;
+  end
+
+  property p_tag_page_beats;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        lane_tag_done != '0 |-> sva_tag_beats_r == (SEAL_COUNT_W + 1)'(PAYLOAD_BEATS - 1);
+  endproperty
+  a_tag_page_beats :
+  assert property (p_tag_page_beats)
+  else $error("psb_rdma tag page ended after %0d beats", sva_tag_beats_r + 1);
+
+  property p_tag_reads_per_page;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        tag_last |-> tag_reads_r == TAG_READS_W'(TAG_ENTRIES_PER_PAGE) && !tag_pending_r;
+  endproperty
+  a_tag_reads_per_page :
+  assert property (p_tag_reads_per_page)
+  else $error("psb_rdma tag page ended with %0d entries read", tag_reads_r);
+
+  property p_tag_fifo_room;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(tag_fifo_count) + 32'(tag_pending_r) <= TAG_FIFO_DEPTH;
+  endproperty
+  a_tag_fifo_room :
+  assert property (p_tag_fifo_room)
+  else $error("psb_rdma tag FIFO overrun");
+
+  // once its first beat is out, a tag page streams without a gap
+  property p_tag_no_bubble;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        tag_state_r == TAG_STREAM && tag_out_r != '0 |-> tag_fifo_valid;
+  endproperty
+  a_tag_no_bubble :
+  assert property (p_tag_no_bubble)
+  else $error("psb_rdma tag page stalled by its own reads");
+
+  // the seal and a tag page never share a lane
+  property p_tag_seal_apart;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        tag_state_r == TAG_STREAM && seal_state_r == SEAL_STREAM |-> tag_lane_r != seal_lane_r;
+  endproperty
+  a_tag_seal_apart :
+  assert property (p_tag_seal_apart)
+  else $error("psb_rdma seal and tag stream on one lane");
+
+  property p_tag_reads_only_streaming;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tag_read |-> tag_state_r == TAG_STREAM;
+  endproperty
+  a_tag_reads_only_streaming :
+  assert property (p_tag_reads_only_streaming)
+  else $error("psb_rdma tag read outside a tag page");
 
   property p_seal_start_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_seal_start_valid && !i_seal_start_ready |=>

@@ -2,8 +2,8 @@
 // The request side walks each job in 1 KiB units and asks for a burst only when a
 // ring slot is free for it, and the read side walks the same units in the same
 // order, taking DRAM units from the ring as their beats arrive and making zero
-// units on the spot. A seal job passes through as one token that the parent
-// replaces with the seal stream.
+// units on the spot. A seal or tag page job passes through as one token that
+// the parent replaces with the seal stream or the tag stream from wcq.
 module psb_rdma_lane
   import psb_pkg::*;
 #(
@@ -40,9 +40,12 @@ module psb_rdma_lane
     output logic [BEAT_W-1:0] o_pl_data,
     output logic              o_pl_poison,
 
-    // seal token at the head, and its end
-    output logic o_seal_wait,
-    input  logic i_seal_done
+    // seal and tag page tokens at the head, and their ends
+    output logic               o_seal_wait,
+    input  logic               i_seal_done,
+    output logic               o_tag_wait,
+    output logic [ENTRY_W-1:0] o_tag_base,
+    input  logic               i_tag_done
 );
 
   localparam int UNITS = PAYLOAD_BYTES / BURST_BYTES;
@@ -59,6 +62,7 @@ module psb_rdma_lane
   localparam int WORD_FIFO_DEPTH = 3;
   localparam int WORD_COUNT_W = $clog2(WORD_FIFO_DEPTH + 1);
   localparam int LIMIT_W = $clog2(PAYLOAD_BYTES) + 1;
+  localparam int TAG_ENTRY_BYTES = PAYLOAD_BYTES / TAG_ENTRIES_PER_PAGE;
 
   // job as the read side needs it
   typedef struct packed {
@@ -66,11 +70,14 @@ module psb_rdma_lane
     logic [SLOTS-1:0]   slot_valid;
     logic [UNIT_W:0]    bursts;
     logic [LIMIT_W-1:0] limit;
+    logic [ENTRY_W-1:0] tag_base;
   } lane_job_t;
 
-  // one buffered AXI word, already masked
+  // one buffered AXI word, already masked, or a token
   typedef struct packed {
     logic                  seal;
+    logic                  tags;
+    logic [ENTRY_W-1:0]    tag_base;
     logic [RATIO-1:0]      poison;
     logic [AXI_DATA_W-1:0] data;
   } lane_word_t;
@@ -129,6 +136,8 @@ module psb_rdma_lane
   logic word_last_in_unit;
   logic word_last_in_job;
   logic head_seal;
+  logic head_tags;
+  logic head_token;
   logic [BYTE_POS_W-1:0] word_start;
   logic [BYTE_POS_W-1:0] word_left;
   logic [NVALID_W-1:0] word_nvalid;
@@ -137,6 +146,8 @@ module psb_rdma_lane
   // read side, RAM output stage
   logic stage_valid_r;
   logic stage_seal_r;
+  logic stage_tags_r;
+  logic [ENTRY_W-1:0] stage_tag_base_r;
   logic [NVALID_W-1:0] stage_nvalid_r;
   lane_word_t stage_word;
 
@@ -168,6 +179,7 @@ module psb_rdma_lane
     job_push_data.slot_valid = i_job.slot_valid;
     job_push_data.bursts     = job_bursts;
     job_push_data.limit      = job_limit;
+    job_push_data.tag_base   = i_job.src_offset[$clog2(TAG_ENTRY_BYTES)+:ENTRY_W];
   end
 
   // burst requests
@@ -209,7 +221,7 @@ module psb_rdma_lane
     req_busy_nxt = req_busy_r;
     req_unit_nxt = req_unit_r;
     if (job_take) begin
-      req_busy_nxt = (i_job.src != SRC_SEAL);
+      req_busy_nxt = (i_job.src != SRC_SEAL) && (i_job.src != SRC_TAGS);
       req_unit_nxt = '0;
     end else if (req_step) begin
       req_unit_nxt = req_unit_r + 1'b1;
@@ -259,16 +271,18 @@ module psb_rdma_lane
 
   // word issue
   assign head_seal = (head.src == SRC_SEAL);
+  assign head_tags = (head.src == SRC_TAGS);
+  assign head_token = head_seal || head_tags;
   assign word_dram = (head.src == SRC_ENTRIES) ?
       head.slot_valid[word_unit_r[UNIT_W-1:2]] : ({1'b0, word_unit_r} < head.bursts);
   assign word_ready = !word_dram || (rd_count_r != wr_count_r);
   assign word_credit = (32'(word_count) + 32'(stage_valid_r)) < WORD_FIFO_DEPTH;
-  assign word_issue = head_valid && word_credit && (head_seal || word_ready);
-  assign word_read = word_issue && !head_seal && word_dram;
+  assign word_issue = head_valid && word_credit && (head_token || word_ready);
+  assign word_read = word_issue && !head_token && word_dram;
   assign word_last_in_unit = (word_index_r == WORD_W'(UNIT_WORDS - 1));
   assign word_last_in_job = word_last_in_unit && (word_unit_r == UNIT_W'(UNITS - 1));
   assign release_slot = word_read && word_last_in_unit;
-  assign head_pop = word_issue && (head_seal || word_last_in_job);
+  assign head_pop = word_issue && (head_token || word_last_in_job);
 
   // bytes of this word below the job's valid length
   assign word_start = BYTE_POS_W'({word_unit_r, word_index_r, $clog2(WORD_BYTES)'(0)});
@@ -288,7 +302,7 @@ module psb_rdma_lane
     word_unit_nxt  = word_unit_r;
     word_index_nxt = word_index_r;
     rd_count_nxt   = rd_count_r + (RING_W + 1)'(word_read);
-    if (word_issue && !head_seal) begin
+    if (word_issue && !head_token) begin
       word_index_nxt = word_index_r + 1'b1;
       if (word_last_in_unit) begin
         word_unit_nxt = word_unit_r + 1'b1;
@@ -299,6 +313,8 @@ module psb_rdma_lane
   // RAM output stage: mask bytes past the valid length and spread poison
   always_comb begin
     stage_word.seal = stage_seal_r;
+    stage_word.tags = stage_tags_r;
+    stage_word.tag_base = stage_tag_base_r;
     for (int index = 0; index < WORD_BYTES; index++) begin
       stage_word.data[8*index+:8] = (NVALID_W'(index) < stage_nvalid_r) ?
           ring_rdata[8*index+:8] : 8'd0;
@@ -325,12 +341,15 @@ module psb_rdma_lane
   );
 
   // payload beats
-  assign o_pl_valid = out_valid && !out_word.seal;
+  assign o_pl_valid = out_valid && !out_word.seal && !out_word.tags;
   assign o_pl_data = out_word.data[BEAT_W*sub_r+:BEAT_W];
   assign o_pl_poison = out_word.poison[sub_r];
   assign o_seal_wait = out_valid && out_word.seal;
+  assign o_tag_wait = out_valid && out_word.tags;
+  assign o_tag_base = out_word.tag_base;
   assign pl_take = o_pl_valid && i_pl_ready;
-  assign out_pop = (pl_take && sub_r == SUB_W'(RATIO - 1)) || (o_seal_wait && i_seal_done);
+  assign out_pop = (pl_take && sub_r == SUB_W'(RATIO - 1)) || (o_seal_wait && i_seal_done) ||
+      (o_tag_wait && i_tag_done);
   assign sub_nxt = pl_take ? sub_r + 1'b1 : sub_r;
 
   // control state
@@ -376,14 +395,17 @@ module psb_rdma_lane
       ar_addr_r <= req_base + req_rel;
     end
     if (word_issue) begin
-      stage_seal_r   <= head_seal;
-      stage_nvalid_r <= word_nvalid;
+      stage_seal_r     <= head_seal;
+      stage_tags_r     <= head_tags;
+      stage_tag_base_r <= head.tag_base;
+      stage_nvalid_r   <= word_nvalid;
     end
   end
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_job_ready && !o_ar_valid && !o_pl_valid && !o_seal_wait;
+    @(posedge i_clk) !i_rst_n |=> !o_job_ready && !o_ar_valid && !o_pl_valid && !o_seal_wait &&
+        !o_tag_wait;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
@@ -435,6 +457,24 @@ module psb_rdma_lane
   a_seal_done_on_token :
   assert property (p_seal_done_on_token)
   else $error("psb_rdma_lane seal end without a seal token");
+
+  property p_tag_done_on_token;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tag_done |-> o_tag_wait;
+  endproperty
+  a_tag_done_on_token :
+  assert property (p_tag_done_on_token)
+  else $error("psb_rdma_lane tag page end without a tag token");
+
+  // a tag page job names 1,024 entries from a multiple of 1,024
+  property p_tag_offset;
+    @(posedge i_clk) disable iff (!i_rst_n) job_take && i_job.src == SRC_TAGS |->
+        i_job.src_offset[$clog2(
+        PAYLOAD_BYTES
+    )-1:0] == '0 && i_job.src_offset < 32'(MAX_ENTRIES * TAG_ENTRY_BYTES);
+  endproperty
+  a_tag_offset :
+  assert property (p_tag_offset)
+  else $error("psb_rdma_lane tag page offset %0h out of the tag table", i_job.src_offset);
 
   property p_journal_offset_in_ring;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -205,6 +205,13 @@ module psb_top
   logic        [      LANES-1:0]                  rd_job_ready;
   read_job_t   [      LANES-1:0]                  rd_job;
 
+  // tag page reads from rdma into wcq
+  logic                                           tag_read;
+  logic        [    ENTRY_W-1:0]                  tag_entry;
+  logic                                           tag_listed;
+  logic        [ HOST_TAG_W-1:0]                  tag_host_tag;
+  logic        [    STAMP_W-1:0]                  tag_stamp;
+
   // seal payload from ckpt through rdma
   logic                                           seal_start_valid;
   logic                                           seal_start_ready;
@@ -393,6 +400,11 @@ module psb_top
       .o_rec_valid    (wrec_valid),
       .i_rec_ready    (wrec_ready),
       .o_rec          (wrec),
+      .i_tag_read     (tag_read),
+      .i_tag_entry    (tag_entry),
+      .o_tag_listed   (tag_listed),
+      .o_tag_host_tag (tag_host_tag),
+      .o_tag_stamp    (tag_stamp),
       .o_class_count  (class_count),
       .o_ready        (wcq_ready),
       .o_busy         (wcq_busy),
@@ -509,7 +521,8 @@ module psb_top
 
   psb_rdma #(
       .LANES     (LANES),
-      .AXI_DATA_W(AXI_DATA_W)
+      .AXI_DATA_W(AXI_DATA_W),
+      .ENTRIES   (ENTRIES)
   ) u_rdma (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -540,6 +553,11 @@ module psb_top
       .o_seal_ready      (seal_ready),
       .i_seal_data       (seal_data),
       .i_seal_last       (seal_last),
+      .o_tag_read        (tag_read),
+      .o_tag_entry       (tag_entry),
+      .i_tag_listed      (tag_listed),
+      .i_tag_host_tag    (tag_host_tag),
+      .i_tag_stamp       (tag_stamp),
       .o_events          (rdma_events)
   );
 

@@ -3,7 +3,8 @@
 // host data in four single-port RAMs. Inserts and flush events go through a
 // read, capture, decide and write pipeline that starts an operation at most
 // every second cycle, and the capture stage takes the write stage's words
-// where they meet. The drain walker follows one class from its head.
+// where they meet. The drain walker follows one class from its head, and
+// the tag port reads any entry's state and host data for the tag pages.
 module psb_wcq
   import psb_pkg::*;
 #(
@@ -36,6 +37,16 @@ module psb_wcq
     output logic                     o_rec_valid,
     input  logic                     i_rec_ready,
     output entry_rec_t               o_rec,
+
+    // tag page reads, answered in the next cycle
+    input  logic                  i_tag_read,
+    // entries at or above ENTRIES are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [   ENTRY_W-1:0] i_tag_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  o_tag_listed,
+    output logic [HOST_TAG_W-1:0] o_tag_host_tag,
+    output logic [   STAMP_W-1:0] o_tag_stamp,
 
     output logic [CLASSES-1:0][ENTRY_CNT_W-1:0] o_class_count,
     output logic                                o_ready,
@@ -182,6 +193,7 @@ module psb_wcq
   logic        [    INDEX_W-1:0]                  data_index;
   logic                                           walk_read;
   logic        [    INDEX_W-1:0]                  walk_index;
+  logic        [    INDEX_W-1:0]                  tag_index;
 
   // Init sweep
 
@@ -468,9 +480,13 @@ module psb_wcq
 
   // Stage 0 reads and stage 3 writes never share a cycle, the sweep runs
   // before anything is accepted and the walker only runs on an empty pipe.
-  assign state_en = !ready_r || s0_valid_r || s3_state_we_r;
+  // Tag reads take the ports last. They come while the lists are frozen for
+  // a dump, so nothing else wants the ports then.
+  assign tag_index = i_tag_entry[INDEX_W-1:0];
+  assign state_en = !ready_r || s0_valid_r || s3_state_we_r || i_tag_read;
   assign state_we = !ready_r || s3_state_we_r;
-  assign state_index = !ready_r ? sweep_index_r : s3_state_we_r ? s3_state_index_r : s0_op_r.index;
+  assign state_index = !ready_r ? sweep_index_r : s3_state_we_r ? s3_state_index_r :
+      s0_valid_r ? s0_op_r.index : tag_index;
   assign state_wdata = !ready_r ? FREE_WORD : s3_state_word_r;
 
   assign next_en = s0_valid_r || s3_next_we_r || walk_read;
@@ -479,8 +495,8 @@ module psb_wcq
   assign prev_en = s0_valid_r || s3_prev_we_r;
   assign prev_index = s3_prev_we_r ? s3_prev_index_r : s0_op_r.index;
 
-  assign data_en = s3_data_we_r || walk_read;
-  assign data_index = s3_data_we_r ? s3_state_index_r : walk_index;
+  assign data_en = s3_data_we_r || walk_read || i_tag_read;
+  assign data_index = s3_data_we_r ? s3_state_index_r : walk_read ? walk_index : tag_index;
 
   psb_ram_sp #(
       .WIDTH(STATE_W),
@@ -557,6 +573,9 @@ module psb_wcq
   assign o_rec_valid = i_rst_n && walk_rec_valid;
   assign o_class_count = count_r;
   assign o_ready = i_rst_n && ready_r;
+  assign o_tag_listed = state_rdata.state != LS_FREE;
+  assign o_tag_host_tag = data_rdata[DATA_W-1-:HOST_TAG_W];
+  assign o_tag_stamp = data_rdata[STAMP_W-1:0];
   assign o_busy = !pipe_empty || (rsp_count != '0);
 
   always_comb begin
@@ -651,6 +670,30 @@ module psb_wcq
   a_read_write_apart :
   assert property (p_read_write_apart)
   else $error("psb_wcq RAM port conflict");
+
+  // The tag pages show the lists as they stood at the freeze, so no list
+  // operation may be anywhere in the pipe while a tag read is in flight.
+  logic sva_tag_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sva_tag_pending_r <= 1'b0;
+    else sva_tag_pending_r <= i_tag_read;
+  end
+
+  property p_tag_read_frozen;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tag_read || sva_tag_pending_r |->
+        ready_r && pipe_empty && !walk_busy && !grant_ins && !grant_fl;
+  endproperty
+  a_tag_read_frozen :
+  assert property (p_tag_read_frozen)
+  else $error("psb_wcq list operation while a tag read is in flight");
+
+  property p_tag_entry_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tag_read |-> 32'(i_tag_entry) < ENTRIES;
+  endproperty
+  a_tag_entry_range :
+  assert property (p_tag_entry_range)
+  else $error("psb_wcq tag read of entry %0d beyond ENTRIES", i_tag_entry);
 
   property p_no_list_op_in_walk;
     @(posedge i_clk) disable iff (!i_rst_n) walk_busy |-> !grant_ins && !grant_fl && !s0_valid_r &&

@@ -82,6 +82,11 @@ module tb_psb_wcq #(
   logic                                         wcq_ready;
   logic                                         wcq_busy;
   logic       [    EVENTS-1:0]                  events;
+  logic                                         tag_read = 1'b0;
+  logic       [   ENTRY_W-1:0]                  tag_entry = '0;
+  logic                                         tag_listed;
+  logic       [HOST_TAG_W-1:0]                  tag_host_tag;
+  logic       [   STAMP_W-1:0]                  tag_stamp;
 
   always #5 clk = ~clk;
 
@@ -109,6 +114,11 @@ module tb_psb_wcq #(
       .o_rec_valid    (rec_valid),
       .i_rec_ready    (rec_ready),
       .o_rec          (rec),
+      .i_tag_read     (tag_read),
+      .i_tag_entry    (tag_entry),
+      .o_tag_listed   (tag_listed),
+      .o_tag_host_tag (tag_host_tag),
+      .o_tag_stamp    (tag_stamp),
       .o_class_count  (class_count),
       .o_ready        (wcq_ready),
       .o_busy         (wcq_busy),
@@ -991,11 +1001,38 @@ module tb_psb_wcq #(
     wait_ready();
   endtask
 
-  // Finish a case: drain, walk every class against the model and record the result
+  // Read every entry through the tag port, one a cycle as the tag pages do,
+  // and compare with the model. Traffic must be stopped and wcq quiet.
+  task automatic check_tags();
+    for (int e = 0; e < ENTRIES; e++) begin
+      tag_read  = 1'b1;
+      tag_entry = ENTRY_W'(e);
+      step();
+      if (tag_listed != (m_state[e] != ENT_FREE)) begin
+        fail($sformatf(
+             "tag read of entry %0d: listed %b, model state %s", e, tag_listed, m_state[e].name()));
+      end else if (tag_listed && (tag_host_tag != m_tag[e] || tag_stamp != m_stamp[e])) begin
+        fail($sformatf(
+             "tag read of entry %0d: host tag %h stamp %0d, model %h stamp %0d",
+             e,
+             tag_host_tag,
+             tag_stamp,
+             m_tag[e],
+             m_stamp[e]
+             ));
+      end
+    end
+    tag_read = 1'b0;
+    step();
+  endtask
+
+  // Finish a case: drain, read the tags and walk every class against the
+  // model, and record the result
   task automatic end_case();
     stop_traffic();
     flush_hold = 1'b0;
     wait_quiet(1'b1);
+    check_tags();
     walk_classes(1'b0, 100);
     wait_quiet(1'b1);
     if (num_cases < MAX_CASES) begin
