@@ -59,6 +59,7 @@ module psb_regs
     input logic                                     i_resume_busy,
     input logic  [ APB_DATA_W-1:0]                  i_resume_status,
     input logic  [      GEN_W-1:0]                  i_resume_generation,
+    input logic  [      GEN_W-1:0]                  i_resume_newest,
     input logic  [  SEQ_CNT_W-1:0]                  i_resume_pages,
     input logic  [            7:0][           15:0] i_resume_counters,
 
@@ -102,6 +103,7 @@ module psb_regs
   localparam logic [11:0] OFS_RESUME_STATUS = 12'h060;
   localparam logic [11:0] OFS_RESUME_GENERATION = 12'h064;
   localparam logic [11:0] OFS_RESUME_PAGES = 12'h068;
+  localparam logic [11:0] OFS_RESUME_NEWEST = 12'h074;
   localparam logic [11:0] OFS_RESUME_COUNTER = 12'h080;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5053_4C01;
@@ -266,6 +268,7 @@ module psb_regs
       OFS_RESUME_STATUS:     status_rdata = i_resume_status;
       OFS_RESUME_GENERATION: status_rdata = i_resume_generation;
       OFS_RESUME_PAGES:      status_rdata = APB_DATA_W'(i_resume_pages);
+      OFS_RESUME_NEWEST:     status_rdata = i_resume_newest;
       default: begin
         if (offset[11:5] == OFS_RESUME_COUNTER[11:5]) begin
           status_rdata = APB_DATA_W'(i_resume_counters[offset[4:2]]);

@@ -52,7 +52,8 @@ module psb_resume
     output logic [    GEN_W-1:0]       o_generation,
     output logic [SEQ_CNT_W-1:0]       o_pages,
     output logic [          7:0][15:0] o_counters,
-    output logic [   EVENTS-1:0]       o_events
+    output logic [   EVENTS-1:0]       o_events,
+    output logic [    GEN_W-1:0]       o_newest_gen
 );
 
   localparam int CRC_ADDR_W = $clog2(MAX_PAGES / 2);
@@ -85,6 +86,8 @@ module psb_resume
   logic                              res_seal_ok;
   logic        [          SEQ_W-1:0] res_pages;
   logic        [      SEQ_CNT_W-1:0] res_unplaced;
+  logic                              res_link_match;
+  logic                              res_link_earlier;
 
   // seal records
   logic                              crc_we;
@@ -112,6 +115,7 @@ module psb_resume
   logic                              record;
   logic        [          SEQ_W-1:0] record_seq;
   logic        [                2:0] record_type;
+  logic                              record_earlier;
   flash_addr_t                       record_addr;
 
   psb_resume_scan #(
@@ -151,6 +155,8 @@ module psb_resume
       .i_res_seal_ok     (res_seal_ok),
       .i_res_pages       (res_pages),
       .i_res_unplaced    (res_unplaced),
+      .i_res_link_match  (res_link_match),
+      .i_res_link_earlier(res_link_earlier),
       .o_list_read       (list_read),
       .o_list_index      (list_index),
       .i_list_grant      (list_grant),
@@ -168,12 +174,14 @@ module psb_resume
       .o_record          (record),
       .o_record_seq      (record_seq),
       .o_record_type     (record_type),
+      .o_record_earlier  (record_earlier),
       .o_record_addr     (record_addr),
       .o_status          (o_status),
       .o_generation      (o_generation),
       .o_pages           (o_pages),
       .o_counters        (o_counters),
-      .o_events          (o_events)
+      .o_events          (o_events),
+      .o_newest_gen      (o_newest_gen)
   );
 
   psb_resume_check #(
@@ -210,6 +218,8 @@ module psb_resume
       .o_res_seal_ok     (res_seal_ok),
       .o_res_pages       (res_pages),
       .o_res_unplaced    (res_unplaced),
+      .o_res_link_match  (res_link_match),
+      .o_res_link_earlier(res_link_earlier),
       .o_crc_we          (crc_we),
       .o_crc_addr        (crc_addr),
       .o_crc_data        (crc_data),
@@ -221,41 +231,42 @@ module psb_resume
   psb_resume_table #(
       .MAX_PAGES(MAX_PAGES)
   ) u_table (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_busy         (o_busy),
-      .i_pages        (o_pages),
-      .i_win_valid    (i_win_valid),
-      .o_win_ready    (o_win_ready),
-      .i_win_write    (i_win_write),
-      .i_win_addr     (i_win_addr),
-      .i_win_wdata    (i_win_wdata),
-      .o_win_rvalid   (o_win_rvalid),
-      .o_win_rdata    (o_win_rdata),
-      .i_list_read    (list_read),
-      .i_list_index   (list_index),
-      .o_list_grant   (list_grant),
-      .o_list_chan    (list_chan),
-      .o_list_die     (list_die),
-      .o_list_block   (list_block),
-      .i_crc_we       (crc_we),
-      .i_crc_addr     (crc_addr),
-      .i_crc_data     (crc_data),
-      .i_unplaced_we  (unplaced_we),
-      .i_unplaced_addr(unplaced_addr),
-      .i_unplaced_data(unplaced_data),
-      .i_clear        (clear),
-      .i_clear_count  (clear_count),
-      .o_clear_busy   (clear_busy),
-      .i_lookup       (lookup),
-      .i_lookup_seq   (lookup_seq),
-      .o_found        (found),
-      .o_unplaced     (unplaced),
-      .o_expected_crc (expected_crc),
-      .i_record       (record),
-      .i_record_seq   (record_seq),
-      .i_record_type  (record_type),
-      .i_record_addr  (record_addr)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_busy          (o_busy),
+      .i_pages         (o_pages),
+      .i_win_valid     (i_win_valid),
+      .o_win_ready     (o_win_ready),
+      .i_win_write     (i_win_write),
+      .i_win_addr      (i_win_addr),
+      .i_win_wdata     (i_win_wdata),
+      .o_win_rvalid    (o_win_rvalid),
+      .o_win_rdata     (o_win_rdata),
+      .i_list_read     (list_read),
+      .i_list_index    (list_index),
+      .o_list_grant    (list_grant),
+      .o_list_chan     (list_chan),
+      .o_list_die      (list_die),
+      .o_list_block    (list_block),
+      .i_crc_we        (crc_we),
+      .i_crc_addr      (crc_addr),
+      .i_crc_data      (crc_data),
+      .i_unplaced_we   (unplaced_we),
+      .i_unplaced_addr (unplaced_addr),
+      .i_unplaced_data (unplaced_data),
+      .i_clear         (clear),
+      .i_clear_count   (clear_count),
+      .o_clear_busy    (clear_busy),
+      .i_lookup        (lookup),
+      .i_lookup_seq    (lookup_seq),
+      .o_found         (found),
+      .o_unplaced      (unplaced),
+      .o_expected_crc  (expected_crc),
+      .i_record        (record),
+      .i_record_seq    (record_seq),
+      .i_record_type   (record_type),
+      .i_record_earlier(record_earlier),
+      .i_record_addr   (record_addr)
   );
 
 `ifndef SYNTHESIS

@@ -1,8 +1,10 @@
 // Receive side of the resume engine. We take the message beats of each read
 // from the decoder whose turn it is, run the payload and header CRCs as the
 // beats stream past, count the zero bits of a trailer for the erased test and
-// pick the page CRC list and not-placed bits out of a seal payload. Each read
-// ends in one verdict, three cycles after its last beat.
+// pick the page CRC list, not-placed bits and chain links out of a seal
+// payload. The links of the last seal read also tell each later trailer which
+// generation its sequence number must carry. Each read ends in one verdict,
+// three cycles after its last beat.
 module psb_resume_check
   import psb_pkg::*;
   import psb_crc_pkg::*;
@@ -59,6 +61,8 @@ module psb_resume_check
     output logic                 o_res_seal_ok,
     output logic [    SEQ_W-1:0] o_res_pages,
     output logic [SEQ_CNT_W-1:0] o_res_unplaced,
+    output logic                 o_res_link_match,
+    output logic                 o_res_link_earlier,
 
     // seal records for the tables
     output logic                       o_crc_we,
@@ -74,6 +78,10 @@ module psb_resume_check
   localparam int ERASED_ZEROS = 16;
   localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
   localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
+  localparam int LINKS_WORD = SEAL_WORD_UNPLACED + SEAL_UNPLACED_WORDS;
+  localparam int LINK_IW = $clog2(CHAIN_LINKS);
+  localparam int LINK_COUNT_W = LINK_IW + 1;
+  localparam int LINK_COUNT_LSB = 35;
 
   function automatic logic [6:0] count_ones(logic [BEAT_W-1:0] word);
     logic [7:0][3:0] byte_count;
@@ -152,6 +160,14 @@ module psb_resume_check
   logic [SEQ_CNT_W-1:0] unplaced_r;
   logic finish_r;
 
+  // chain links of the last seal read
+  logic [LINK_COUNT_W-1:0] link_count_r;
+  logic [CHAIN_LINKS-1:0][SEQ_W-1:0] link_first_r;
+  logic [CHAIN_LINKS-1:0][GEN_W-1:0] link_gen_r;
+  logic links_ok_r;
+  logic [LINK_IW-1:0] link_pick;
+  logic [LINK_IW-1:0] link_pick_r;
+
   // verdict fields
   logic [GEN_W-1:0] generation;
   logic [SEQ_W-1:0] seq;
@@ -165,6 +181,11 @@ module psb_resume_check
   logic s1_in_unplaced;
   logic [WORD_W-1:0] crc_word;
   logic [WORD_W-1:0] unplaced_word;
+  logic [WORD_W-1:0] link_word;
+  logic s1_in_links;
+  logic [LINK_IW-1:0] s1_link;
+  logic [LINK_COUNT_W-1:0] s1_link_count;
+  logic link_ok;
 
   // Decoder rotation
   // We take beats only from the decoder serving the read in flight. While
@@ -250,6 +271,37 @@ module psb_resume_check
       (32'(crc_word) < CRC_WORDS);
   assign s1_in_unplaced = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_UNPLACED)) &&
       (32'(unplaced_word) < UNPLACED_WORDS);
+  assign link_word = s1_word_r - WORD_W'(LINKS_WORD);
+  assign s1_in_links = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(LINKS_WORD)) &&
+      (32'(link_word) < CHAIN_LINKS);
+  assign s1_link = link_word[LINK_IW-1:0];
+  assign s1_link_count = s1_data_r[LINK_COUNT_LSB+:LINK_COUNT_W];
+
+  // Link k of L: link 0 starts at 0, the first sequence numbers and the
+  // generations rise strictly, no link starts past N and the last link is
+  // the candidate's own. Links from L on are not looked at.
+  always_comb begin
+    link_ok = {1'b0, s1_data_r[31:0]} <= {1'b0, seal_pages_r};
+    if (s1_link == '0) begin
+      link_ok = link_ok && (s1_data_r[31:0] == '0);
+    end else begin
+      link_ok = link_ok && (s1_data_r[31:0] > 32'(link_first_r[s1_link-1'b1])) &&
+          (s1_data_r[63:32] > link_gen_r[s1_link-1'b1]);
+    end
+    if (LINK_COUNT_W'(s1_link) + 1'b1 == link_count_r) begin
+      link_ok = link_ok && (s1_data_r[63:32] == i_candidate);
+    end
+  end
+
+  // link of a trailer's sequence number, the last one starting at or below it
+  always_comb begin
+    link_pick = '0;
+    for (int link = 1; link < CHAIN_LINKS; link++) begin
+      if (LINK_COUNT_W'(link) < link_count_r && link_first_r[link] <= seq_r) begin
+        link_pick = LINK_IW'(link);
+      end
+    end
+  end
 
   // Running checks
   always_ff @(posedge i_clk) begin
@@ -262,6 +314,7 @@ module psb_resume_check
       seal_head_ok_r <= 1'b0;
       seal_pages_r   <= '1;
       unplaced_r     <= '0;
+      links_ok_r     <= 1'b1;
     end else begin
       if (s1_valid_r && s1_payload_r) begin
         payload_crc_r <= crc32c_beat(payload_crc_r, s1_data_r);
@@ -273,6 +326,13 @@ module psb_resume_check
         end
         if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
           seal_pages_r <= s1_data_r[31:0];
+          link_count_r <= s1_link_count;
+          if (s1_link_count == '0 || 32'(s1_link_count) > CHAIN_LINKS) links_ok_r <= 1'b0;
+        end
+        if (s1_in_links) begin
+          link_first_r[s1_link] <= s1_data_r[SEQ_W-1:0];
+          link_gen_r[s1_link]   <= s1_data_r[63:32];
+          if (LINK_COUNT_W'(s1_link) < link_count_r && !link_ok) links_ok_r <= 1'b0;
         end
       end
 
@@ -306,6 +366,10 @@ module psb_resume_check
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    link_pick_r <= link_pick;
+  end
+
   // Not-placed bits below N, counted a cycle later
   always_ff @(posedge i_clk) begin
     count_word_r <= s1_data_r & pages_below(seal_pages_r, UNPLACED_ADDR_W'(unplaced_word));
@@ -324,9 +388,9 @@ module psb_resume_check
   assign seq = seq_r;
   assign page_type = type_r;
   assign magic_ok = (word0_r[31:0] == PAGE_MAGIC);
-  assign range_ok = (32'(seq) < MAX_PAGES) && (page_type >= PT_DATA) && (page_type <= PT_SEAL) &&
+  assign range_ok = (32'(seq) < MAX_PAGES) && (page_type >= PT_DATA) && (page_type <= PT_TAG) &&
       (generation >= i_gen_min) && (generation <= i_gen_max);
-  assign seal_ok = seal_head_ok_r && (seal_pages_r < 32'(MAX_PAGES)) &&
+  assign seal_ok = seal_head_ok_r && links_ok_r && (seal_pages_r < 32'(MAX_PAGES)) &&
       (seal_pages_r[SEQ_W-1:0] == seq);
 
   always_ff @(posedge i_clk) begin
@@ -344,6 +408,8 @@ module psb_resume_check
       o_res_seal_ok      <= seal_ok;
       o_res_pages        <= seal_pages_r[SEQ_W-1:0];
       o_res_unplaced     <= unplaced_r;
+      o_res_link_match   <= generation == link_gen_r[link_pick_r];
+      o_res_link_earlier <= LINK_COUNT_W'(link_pick_r) + 1'b1 != link_count_r;
     end
   end
 
@@ -426,6 +492,24 @@ module psb_resume_check
   a_last_placed :
   assert property (p_last_placed)
   else $error("psb_resume_check codeword end at beat %0d", beat_r);
+
+  // The trailer's link is picked from a sequence number taken at least a
+  // dozen beats before the verdict.
+  property p_link_pick_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) finish_r |-> link_pick_r == link_pick;
+  endproperty
+  a_link_pick_settled :
+  assert property (p_link_pick_settled)
+  else $error("psb_resume_check trailer link picked from a stale sequence number");
+
+  // a seal that passes carries one to four links
+  property p_seal_links;
+    @(posedge i_clk) disable iff (!i_rst_n) finish_r && seal_r && seal_ok |->
+        link_count_r != '0 && 32'(link_count_r) <= CHAIN_LINKS;
+  endproperty
+  a_seal_links :
+  assert property (p_seal_links)
+  else $error("psb_resume_check seal with %0d links passed", link_count_r);
 
   property p_outstanding_bound;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= CHUNKS + 1;

@@ -1,8 +1,9 @@
 // Pass sequencer of the resume engine. Pass 1 reads every trailer of the scan
 // list, and psb_resume_newest keeps the newest generation G with up to four
 // seal copies each for G and G - 1. A candidate's seal copies are then read in full until one
-// checks out, the page table is cleared and pass 2 reads the candidate's
-// pages in full, with one fallback from G to G - 1. We keep one read in flight
+// checks out, the page table is cleared and pass 2 reads in full every page
+// whose trailer carries the generation that the seal's links give for its
+// sequence number, with one fallback from G to G - 1. We keep one read in flight
 // and, after a stop, wait for every codeword already asked for to come back.
 module psb_resume_scan
   import psb_pkg::*;
@@ -53,6 +54,8 @@ module psb_resume_scan
     input  logic                 i_res_seal_ok,
     input  logic [    SEQ_W-1:0] i_res_pages,
     input  logic [SEQ_CNT_W-1:0] i_res_unplaced,
+    input  logic                 i_res_link_match,
+    input  logic                 i_res_link_earlier,
 
     // tables
     output logic                           o_list_read,
@@ -72,6 +75,7 @@ module psb_resume_scan
     output logic                           o_record,
     output logic        [       SEQ_W-1:0] o_record_seq,
     output logic        [             2:0] o_record_type,
+    output logic                           o_record_earlier,
     output flash_addr_t                    o_record_addr,
 
     // results
@@ -79,7 +83,8 @@ module psb_resume_scan
     output logic [    GEN_W-1:0]       o_generation,
     output logic [SEQ_CNT_W-1:0]       o_pages,
     output logic [          7:0][15:0] o_counters,
-    output logic [   EVENTS-1:0]       o_events
+    output logic [   EVENTS-1:0]       o_events,
+    output logic [    GEN_W-1:0]       o_newest_gen
 );
 
   localparam int BLOCK_PAGES = 2 ** PAGE_W;
@@ -199,13 +204,13 @@ module psb_resume_scan
 
   // Verdicts
   assign trailer_ok = !i_res_trailer_fail && i_res_header_ok && i_res_range_ok;
-  assign page_wanted = trailer_ok && (i_res_generation == candidate) &&
-      (i_res_type != PT_SEAL) && (i_res_seq < pages_n_r);
+  assign page_wanted = trailer_ok && i_res_link_match && (i_res_type != PT_SEAL) &&
+      (i_res_seq < pages_n_r);
   assign seal_good = (i_res_chunk_fails == '0) && i_res_header_ok && i_res_crc_match &&
       i_res_seal_ok && (i_res_type == PT_SEAL) && (i_res_generation == candidate);
   assign page_good = (i_res_chunk_fails == '0) && i_res_header_ok && i_res_crc_match &&
-      (i_res_crc == expected_crc_r) && (i_res_generation == candidate) &&
-      (i_res_seq == page_seq_r) && (i_res_type == page_type_r);
+      (i_res_crc == expected_crc_r) && i_res_link_match && (i_res_seq == page_seq_r) &&
+      (i_res_type == page_type_r);
   assign accounted = found_r + unplaced_r;
 
   assign issue = rreq_valid_r && i_rreq_ready;
@@ -258,6 +263,7 @@ module psb_resume_scan
     o_record         = 1'b0;
     o_record_seq     = page_seq_r;
     o_record_type    = page_type_r[2:0];
+    o_record_earlier = i_res_link_earlier;
     o_record_addr    = rreq_r.addr;
     advance          = 1'b0;
     next_block       = 1'b0;
@@ -409,14 +415,15 @@ module psb_resume_scan
       end
 
       S_SEAL_ENTRY: begin
-        o_record      = 1'b1;
-        o_record_seq  = pages_n_r;
-        o_record_type = 3'(PT_SEAL);
-        o_record_addr = seal_addr_r;
-        phase_nxt     = PH_PASS2;
-        entry_nxt     = '0;
-        found_nxt     = '0;
-        state_nxt     = S_LIST_READ;
+        o_record         = 1'b1;
+        o_record_seq     = pages_n_r;
+        o_record_type    = 3'(PT_SEAL);
+        o_record_earlier = 1'b0;
+        o_record_addr    = seal_addr_r;
+        phase_nxt        = PH_PASS2;
+        entry_nxt        = '0;
+        found_nxt        = '0;
+        state_nxt        = S_LIST_READ;
       end
 
       // Pass 2 page table check
@@ -546,6 +553,7 @@ module psb_resume_scan
   assign o_list_index  = entry_r[LIST_INDEX_W-1:0];
   assign o_clear_count = pages_n_r;
   assign o_lookup_seq  = page_seq_r;
+  assign o_newest_gen  = newest_valid ? newest : '0;
 
   // Results
   psb_resume_result u_result (
@@ -650,6 +658,30 @@ module psb_resume_scan
   a_found_bound :
   assert property (p_found_bound)
   else $error("psb_resume_scan more pages accounted for than the seal lists");
+
+  // A page is read in full in pass 2 only after its trailer matched the
+  // generation of its link.
+  logic sva_link_match_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_res_valid) sva_link_match_r <= i_res_link_match;
+  end
+
+  property p_page_read_on_link;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        issue && phase_r == PH_PASS2 && !rreq_r.trailer_only |-> sva_link_match_r;
+  endproperty
+  a_page_read_on_link :
+  assert property (p_page_read_on_link)
+  else $error("psb_resume_scan page read for a trailer off its link's generation");
+
+  property p_record_on_link;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_record && phase_r == PH_PASS2 |-> i_res_valid && i_res_link_match;
+  endproperty
+  a_record_on_link :
+  assert property (p_record_on_link)
+  else $error("psb_resume_scan page recorded off its link's generation");
 
   property p_result_seen_when_waiting;
     @(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> state_r inside {S_READ, S_DRAIN};

@@ -65,11 +65,12 @@ module psb_resume_table
     input  logic        [SEQ_W-1:0] i_record_seq,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [      2:0] i_record_type,
+    input  logic                    i_record_earlier,
     input  flash_addr_t             i_record_addr
 );
 
   localparam int LIST_W = CHAN_W + DIE_W + BLOCK_W;
-  localparam int MANIFEST_W = 1 + 3 + $bits(flash_addr_t);
+  localparam int MANIFEST_W = 1 + 3 + 1 + $bits(flash_addr_t);
   localparam int MANIFEST_ADDR_W = $clog2(MAX_PAGES);
   localparam int MANIFEST_BASE = 4096;
 
@@ -82,6 +83,7 @@ module psb_resume_table
   typedef struct packed {
     logic        valid;
     logic [2:0]  ptype;
+    logic        earlier;
     flash_addr_t addr;
   } manifest_entry_t;
 
@@ -165,6 +167,7 @@ module psb_resume_table
       WIN_MANIFEST: begin
         win_rdata[31]    = manifest_rdata.valid;
         win_rdata[30:28] = manifest_rdata.ptype;
+        win_rdata[27]    = manifest_rdata.earlier;
         win_rdata[26:0]  = manifest_rdata.addr;
       end
       default: ;
@@ -229,12 +232,13 @@ module psb_resume_table
       manifest_we   = 1'b1;
       manifest_addr = MANIFEST_ADDR_W'(clear_index_r);
     end else if (i_record) begin
-      manifest_en          = 1'b1;
-      manifest_we          = 1'b1;
-      manifest_addr        = MANIFEST_ADDR_W'(i_record_seq);
-      manifest_wdata.valid = 1'b1;
-      manifest_wdata.ptype = i_record_type;
-      manifest_wdata.addr  = i_record_addr;
+      manifest_en            = 1'b1;
+      manifest_we            = 1'b1;
+      manifest_addr          = MANIFEST_ADDR_W'(i_record_seq);
+      manifest_wdata.valid   = 1'b1;
+      manifest_wdata.ptype   = i_record_type;
+      manifest_wdata.earlier = i_record_earlier;
+      manifest_wdata.addr    = i_record_addr;
     end else if (i_lookup) begin
       manifest_en = 1'b1;
     end

@@ -258,6 +258,7 @@ module psb_top
   logic        [ APB_DATA_W-1:0]                  scan_win_rdata;
   logic        [ APB_DATA_W-1:0]                  resume_status;
   logic        [      GEN_W-1:0]                  resume_generation;
+  logic        [      GEN_W-1:0]                  resume_newest;
   logic        [  SEQ_CNT_W-1:0]                  resume_pages;
   logic        [            7:0][           15:0] resume_counters;
 
@@ -633,7 +634,8 @@ module psb_top
       .o_generation(resume_generation),
       .o_pages     (resume_pages),
       .o_counters  (resume_counters),
-      .o_events    (resume_events)
+      .o_events    (resume_events),
+      .o_newest_gen(resume_newest)
   );
 
   psb_regs #(
@@ -684,6 +686,7 @@ module psb_top
       .i_resume_busy      (resume_busy),
       .i_resume_status    (resume_status),
       .i_resume_generation(resume_generation),
+      .i_resume_newest    (resume_newest),
       .i_resume_pages     (resume_pages),
       .i_resume_counters  (resume_counters),
       .o_pool_win_valid   (pool_win_valid),
