@@ -77,6 +77,7 @@ package psb_pkg;
   localparam int SEAL_STATUS_WORDS = MAX_ENTRIES * 2 / BEAT_W;
   localparam int SEAL_WORD_UNPLACED = SEAL_WORD_STATUS + SEAL_STATUS_WORDS;
   localparam int SEAL_UNPLACED_WORDS = MAX_PAGES / BEAT_W;
+  localparam int SEAL_WORD_LINKS = SEAL_WORD_UNPLACED + SEAL_UNPLACED_WORDS;
 
   // Repeat-dump chain and tag pages
   localparam int CHAIN_LINKS = 4;
@@ -116,14 +117,23 @@ package psb_pkg;
     ST_POISONED  = 2'd3
   } entry_status_e;
 
-  // ckpt's internal entry code adds pending to the seal codes
+  // ckpt's internal entry code adds pending to the seal codes, and an
+  // inherited update that restores the code of the previous dump
   typedef enum logic [2:0] {
     ES_NOT_ACKED = 3'd0,
     ES_PERSISTED = 3'd1,
     ES_SKIPPED   = 3'd2,
     ES_POISONED  = 3'd3,
-    ES_PENDING   = 3'd4
+    ES_PENDING   = 3'd4,
+    ES_INHERITED = 3'd5
   } entry_state_e;
+
+  // How ckpt's freeze sweep treats the entry codes of the dump before
+  typedef enum logic [1:0] {
+    SWEEP_FRESH   = 2'd0,
+    SWEEP_INHERIT = 2'd1,
+    SWEEP_KEEP    = 2'd2
+  } sweep_mode_e;
 
   typedef enum logic [1:0] {
     FLUSH_START = 2'd0,
