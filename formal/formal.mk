@@ -52,7 +52,8 @@ FORMAL_SIM_wcq := $(RTL)/psb_pkg.sv $(RTL)/psb_ram_sp.sv $(RTL)/psb_fifo.sv $(RT
 	$(RTL)/psb_wcq.sv
 FORMAL_SIM_ckpt := $(RTL)/psb_pkg.sv $(RTL)/psb_crc_pkg.sv $(RTL)/psb_fifo.sv \
 	$(RTL)/psb_ram_1r1w.sv $(RTL)/psb_ckpt_status.sv $(RTL)/psb_ckpt_journal.sv \
-	$(RTL)/psb_ckpt_seal.sv $(RTL)/psb_ckpt.sv
+	$(RTL)/psb_ckpt_seal.sv $(RTL)/psb_ckpt_chain.sv $(RTL)/psb_ckpt_fill.sv \
+	$(RTL)/psb_ckpt_job.sv $(RTL)/psb_ckpt.sv
 
 # Runs as unit:seed:cycles:plusargs. The second fence run resets under traffic.
 FORMAL_SIM_RUNS := fence:1:40000: fence:2:40000:+resets wcq:1:60000: wcq:2:60000: \

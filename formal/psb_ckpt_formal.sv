@@ -81,15 +81,18 @@ module psb_ckpt_formal
   end
 
   // Sequencer side
+  // A repeat dump only follows a dump that has ended.
   step_e                        step_r;
   logic                         cmd_valid_r;
   ck_cmd_e                      cmd_r;
   logic                         repeat_r;
+  logic                         sealed_once_r;
   logic                         journal_done_r;
   logic                         cut_sent_r;
   logic                         rec_valid_r;
   logic       [    INDEX_W-1:0] rec_entry_r;
   logic                         rec_dump_r;
+  logic                         go_r;
   logic       [    ENTRIES-1:0] given_r;
   entry_rec_t                   rec;
   logic                         cmd_ready;
@@ -99,6 +102,7 @@ module psb_ckpt_formal
   logic                         cmd_free;
   logic                         start_issue;
   logic                         started;
+  logic                         refused;
   logic                         journal_done;
   // status outputs that no property here reads
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +114,10 @@ module psb_ckpt_formal
   logic       [ENTRY_CNT_W-1:0] poisoned;
   logic       [  SEQ_CNT_W-1:0] page_count;
   logic       [     EVENTS-1:0] events;
+  logic                         inherited;
+  logic       [      GEN_W-1:0] dump_generation;
+  logic       [ APB_DATA_W-1:0] dump_links;
+  logic                         chain_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cmd_take = i_rst_n && cmd_valid_r && cmd_ready;
@@ -192,6 +200,7 @@ module psb_ckpt_formal
       .i_cmd             (cmd_r),
       .i_repeat          (repeat_r),
       .o_started         (started),
+      .o_refused         (refused),
       .o_journal_done    (journal_done),
       .o_sealed          (o_sealed),
       .o_seal_failed     (o_seal_failed),
@@ -201,6 +210,10 @@ module psb_ckpt_formal
       .i_rec_valid       (rec_valid_r),
       .o_rec_ready       (rec_ready),
       .i_rec             (rec),
+      .i_rec_inherited   (1'b0),
+      .i_inherit_read    (1'b0),
+      .i_inherit_entry   ('0),
+      .o_inherited       (inherited),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
@@ -219,45 +232,57 @@ module psb_ckpt_formal
       .o_skipped         (skipped),
       .o_poisoned        (poisoned),
       .o_pages           (page_count),
+      .o_dump_generation (dump_generation),
+      .o_dump_links      (dump_links),
+      .o_chain_full      (chain_full),
       .o_events          (events)
   );
 
-  // The sequencer sends START, records, DRAIN_END, JOURNAL, an optional
-  // JOURNAL_CUT before the journal is done, and SEAL, one at a time.
+  // The sequencer sends START, waits for the unit to start or refuse a
+  // repeat dump, then sends records, DRAIN_END, JOURNAL, an optional
+  // JOURNAL_CUT before the journal is done, and SEAL, one at a time. No
+  // record is inherited here, since that needs the unit's own lookup.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r         <= STEP_IDLE;
       cmd_valid_r    <= 1'b0;
       cmd_r          <= CK_START;
       repeat_r       <= 1'b0;
+      sealed_once_r  <= 1'b0;
       journal_done_r <= 1'b0;
       cut_sent_r     <= 1'b0;
       rec_valid_r    <= 1'b0;
       given_r        <= '0;
+      go_r           <= 1'b0;
     end else begin
       if (cmd_take) cmd_valid_r <= 1'b0;
       if (rec_take) rec_valid_r <= 1'b0;
       if (journal_done) journal_done_r <= 1'b1;
+      if (started) go_r <= 1'b1;
+      if (o_sealed || o_seal_failed) sealed_once_r <= 1'b1;
 
       case (step_r)
         STEP_IDLE: begin
           if (start_issue) begin
             cmd_valid_r    <= 1'b1;
             cmd_r          <= CK_START;
-            repeat_r       <= i_repeat;
+            repeat_r       <= i_repeat && sealed_once_r;
             journal_done_r <= 1'b0;
             cut_sent_r     <= 1'b0;
             given_r        <= '0;
+            go_r           <= 1'b0;
             step_r         <= STEP_DRAIN;
           end
         end
         STEP_DRAIN: begin
-          if (i_rec_go && (!rec_valid_r || rec_take) && !given_r[i_rec_entry]) begin
+          if (refused) begin
+            step_r <= STEP_IDLE;
+          end else if (go_r && i_rec_go && (!rec_valid_r || rec_take) && !given_r[i_rec_entry]) begin
             rec_valid_r          <= 1'b1;
             rec_entry_r          <= i_rec_entry;
             rec_dump_r           <= i_rec_dump;
             given_r[i_rec_entry] <= 1'b1;
-          end else if (i_cmd_go && cmd_free && (!rec_valid_r || rec_take)) begin
+          end else if (go_r && i_cmd_go && cmd_free && (!rec_valid_r || rec_take)) begin
             cmd_valid_r <= 1'b1;
             cmd_r       <= CK_DRAIN_END;
             step_r      <= STEP_JOURNAL;
@@ -371,7 +396,7 @@ module psb_ckpt_formal
       if (started) begin
         started_seen_r <= 1'b1;
         seal_ordered_r <= 1'b0;
-        issued_r       <= '0;
+        issued_r       <= u_ckpt.u_job.next_seq_r;
       end else if (job_take && job_is_data) begin
         issued_r <= issued_r + 1'b1;
       end
@@ -390,6 +415,7 @@ module psb_ckpt_formal
   localparam logic [3:0] PHASE_SEAL_WAIT = 4'd6;
   localparam logic [3:0] PHASE_SEAL = 4'd7;
   localparam logic [3:0] PHASE_SEALED = 4'd8;
+  localparam logic [3:0] PHASE_PREP = 4'd9;
 
   logic [SEQ_CNT_W-1:0] table_data;
   logic [SEQ_CNT_W-1:0] table_seal;
@@ -412,35 +438,35 @@ module psb_ckpt_formal
   end
 
   assign phase = 4'(u_ckpt.phase_r);
-  assign unit_job_data = u_ckpt.job_valid_r && u_ckpt.job_r.hdr.ptype != PT_SEAL;
-  assign unit_done_data = u_ckpt.done_valid_r && u_ckpt.done_type_r != PT_SEAL;
+  assign unit_job_data = u_ckpt.u_job.job_valid_r && u_ckpt.u_job.job_r.hdr.ptype != PT_SEAL;
+  assign unit_done_data = u_ckpt.u_job.done_valid_r && u_ckpt.u_job.done_type_r != PT_SEAL;
   assign unit_settled = jobs_out_r == '0 && table_data == '0 && !unit_job_data &&
-      !unit_done_data && u_ckpt.next_seq_r == u_ckpt.completed_r;
+      !unit_done_data && u_ckpt.u_job.next_seq_r == u_ckpt.u_job.completed_r;
 
-  assign lemma_counts = u_ckpt.next_seq_r - u_ckpt.completed_r == jobs_out_r +
+  assign lemma_counts = u_ckpt.u_job.next_seq_r - u_ckpt.u_job.completed_r == jobs_out_r +
       SEQ_CNT_W'(unit_job_data) + SEQ_CNT_W'(unit_done_data) && table_data == jobs_out_r &&
-      (!started_seen_r || u_ckpt.next_seq_r == issued_r + SEQ_CNT_W'(unit_job_data)) &&
-      (!u_ckpt.job_valid_r || (started_seen_r && u_ckpt.job_r.hdr.seq == issued_r[SEQ_W-1:0]));
+      (!started_seen_r || u_ckpt.u_job.next_seq_r == issued_r + SEQ_CNT_W'(unit_job_data)) &&
+      (!u_ckpt.u_job.job_valid_r || (started_seen_r && u_ckpt.u_job.job_r.hdr.seq == issued_r[SEQ_W-1:0]));
 
   // Outside a dump nothing is outstanding, and a dump starts from a clean state.
   assign lemma_settled = (started_seen_r && step_r != STEP_IDLE) || (unit_settled &&
-      !u_ckpt.job_valid_r && (phase == PHASE_IDLE || phase == PHASE_CLEAR ||
-      phase == PHASE_SEALED || (phase == PHASE_DRAIN && u_ckpt.started_r &&
-      u_ckpt.fill_r == '0 && !u_ckpt.rec_valid_r && !u_ckpt.drop_pending_r &&
-      !u_ckpt.closing_r))) && (!u_ckpt.started_r || (phase == PHASE_DRAIN &&
-      !u_ckpt.job_valid_r && u_ckpt.fill_r == '0 && !u_ckpt.drop_pending_r)) &&
-      (!(phase == PHASE_CLEAR || u_ckpt.started_r) || (u_ckpt.next_seq_r == '0 &&
-      u_ckpt.completed_r == '0)) &&
-      (phase != PHASE_CLEAR || (u_ckpt.fill_r == '0 && !u_ckpt.rec_valid_r &&
-      !u_ckpt.drop_pending_r && !u_ckpt.closing_r && !u_ckpt.job_valid_r));
+      !u_ckpt.u_job.job_valid_r && (phase == PHASE_IDLE || phase == PHASE_CLEAR ||
+      phase == PHASE_PREP || phase == PHASE_SEALED || (phase == PHASE_DRAIN && u_ckpt.started_r &&
+      u_ckpt.u_fill.fill_r == '0 && !u_ckpt.u_fill.rec_valid_r && !u_ckpt.u_fill.drop_pending_r &&
+      !u_ckpt.u_fill.closing_r))) && (!u_ckpt.started_r || (phase == PHASE_DRAIN &&
+      !u_ckpt.u_job.job_valid_r && u_ckpt.u_fill.fill_r == '0 && !u_ckpt.u_fill.drop_pending_r)) &&
+      (!(phase == PHASE_CLEAR || u_ckpt.started_r) ||
+      u_ckpt.u_job.next_seq_r == u_ckpt.u_job.completed_r) &&
+      (phase != PHASE_CLEAR || (u_ckpt.u_fill.fill_r == '0 && !u_ckpt.u_fill.rec_valid_r &&
+      !u_ckpt.u_fill.drop_pending_r && !u_ckpt.u_fill.closing_r && !u_ckpt.u_job.job_valid_r));
 
-  assign lemma_seal = (!(seal_taken_r || (u_ckpt.job_valid_r &&
-      u_ckpt.job_r.hdr.ptype == PT_SEAL)) || (unit_settled && (phase == PHASE_SEAL ||
-      phase == PHASE_SEALED))) && (!seal_taken_r || !u_ckpt.job_valid_r) &&
+  assign lemma_seal = (!(seal_taken_r || (u_ckpt.u_job.job_valid_r &&
+      u_ckpt.u_job.job_r.hdr.ptype == PT_SEAL)) || (unit_settled && (phase == PHASE_SEAL ||
+      phase == PHASE_SEALED))) && (!seal_taken_r || !u_ckpt.u_job.job_valid_r) &&
       table_seal <= SEQ_CNT_W'(seal_taken_r) && (!(phase == PHASE_SEAL_WAIT ||
       phase == PHASE_SEAL || phase == PHASE_SEALED) || seal_ordered_r);
 
-  logic [18:0] steps_hold;
+  logic [21:0] steps_hold;
   logic        start_pending;
   logic        in_dump;
 
@@ -452,13 +478,13 @@ module psb_ckpt_formal
   assign steps_hold[0] = step_r != STEP_IDLE || (!cmd_valid_r && !u_ckpt.cmd_pending_r &&
       !done_valid_r && table_valid_r == '0 && (phase == PHASE_IDLE || phase == PHASE_SEALED));
   assign steps_hold[1] = (step_r != STEP_DRAIN || phase <= PHASE_DRAIN ||
-      phase == PHASE_SEALED) && (step_r != STEP_JOURNAL || phase <= PHASE_DRAIN_DONE ||
+      phase == PHASE_SEALED || phase == PHASE_PREP) && (step_r != STEP_JOURNAL || phase <= PHASE_DRAIN_DONE ||
       phase == PHASE_SEALED) && (step_r != STEP_WAIT || (phase >= PHASE_DRAIN &&
       phase <= PHASE_JOURNAL_DONE)) && (step_r != STEP_SEAL || (phase >= PHASE_JOURNAL_DONE &&
       phase <= PHASE_SEALED));
   assign steps_hold[2] = (!journal_done_r || step_r == STEP_IDLE || ((step_r == STEP_WAIT ||
       step_r == STEP_SEAL) && phase >= PHASE_JOURNAL_DONE)) &&
-      step_r <= STEP_SEAL && phase <= PHASE_SEALED;
+      step_r <= STEP_SEAL && phase <= PHASE_PREP;
   assign steps_hold[3] = !done_valid_r || table_valid_r[done_pick_r];
   assign steps_hold[4] = !cmd_valid_r || (step_r == STEP_DRAIN && cmd_r == CK_START) ||
       (step_r == STEP_JOURNAL && cmd_r == CK_DRAIN_END) || (step_r == STEP_WAIT &&
@@ -478,11 +504,12 @@ module psb_ckpt_formal
   assign steps_hold[9] = !in_dump || (!seal_taken_r && (!started_seen_r ||
       (phase >= PHASE_DRAIN && phase <= PHASE_JOURNAL_DONE && !seal_ordered_r)));
   assign steps_hold[10] = !(step_r == STEP_DRAIN || step_r == STEP_JOURNAL) ||
-      !(phase == PHASE_IDLE || phase == PHASE_SEALED) || start_pending;
-  assign steps_hold[11] = !(step_r == STEP_WAIT || step_r == STEP_SEAL) || started_seen_r;
+      !(phase == PHASE_IDLE || phase == PHASE_SEALED) || start_pending || u_ckpt.refused_r;
+  assign steps_hold[11] = !(step_r == STEP_JOURNAL || step_r == STEP_WAIT || step_r == STEP_SEAL) ||
+      started_seen_r;
   assign steps_hold[12] = step_r != STEP_JOURNAL || (cmd_valid_r && cmd_r == CK_DRAIN_END) ||
       ((phase == PHASE_DRAIN || phase == PHASE_DRAIN_DONE) && started_seen_r);
-  assign steps_hold[13] = !(u_ckpt.closing_r && phase == PHASE_DRAIN) ||
+  assign steps_hold[13] = !(u_ckpt.u_fill.closing_r && phase == PHASE_DRAIN) ||
       !(step_r == STEP_DRAIN || (step_r == STEP_JOURNAL && cmd_valid_r));
   assign steps_hold[14] = !(cmd_valid_r && u_ckpt.cmd_pending_r) ||
       (cmd_r == CK_DRAIN_END && u_ckpt.cmd_r == CK_START) ||
@@ -491,16 +518,22 @@ module psb_ckpt_formal
       (cmd_r == CK_SEAL && u_ckpt.cmd_r == CK_JOURNAL_CUT);
   assign steps_hold[15] = !(step_r == STEP_WAIT && u_ckpt.cmd_pending_r &&
       u_ckpt.cmd_r == CK_DRAIN_END) || (cmd_valid_r && cmd_r == CK_JOURNAL);
-  assign steps_hold[16] = 32'(u_ckpt.fill_r) <= SLOTS;
+  assign steps_hold[16] = 32'(u_ckpt.u_fill.fill_r) <= SLOTS;
   assign steps_hold[17] = (!(cmd_valid_r && cmd_r == CK_JOURNAL_CUT) || cut_sent_r) &&
       (!(u_ckpt.cmd_pending_r && u_ckpt.cmd_r == CK_JOURNAL_CUT) || cut_sent_r) &&
       (!cut_sent_r || step_r == STEP_WAIT || step_r == STEP_SEAL || step_r == STEP_IDLE) &&
       (!(cmd_valid_r && cmd_r == CK_JOURNAL) || !cut_sent_r);
   assign steps_hold[18] = phase != PHASE_IDLE || (!started_seen_r && !seal_taken_r &&
-      !seal_ordered_r && !journal_done_r && u_ckpt.next_seq_r == '0 &&
-      u_ckpt.completed_r == '0 && u_ckpt.fill_r == '0 && !u_ckpt.rec_valid_r &&
-      !u_ckpt.job_valid_r && !u_ckpt.closing_r && !u_ckpt.drop_pending_r &&
-      !u_ckpt.done_valid_r);
+      !seal_ordered_r && !journal_done_r && u_ckpt.u_job.next_seq_r == '0 &&
+      u_ckpt.u_job.completed_r == '0 && u_ckpt.u_fill.fill_r == '0 && !u_ckpt.u_fill.rec_valid_r &&
+      !u_ckpt.u_job.job_valid_r && !u_ckpt.u_fill.closing_r && !u_ckpt.u_fill.drop_pending_r &&
+      !u_ckpt.u_job.done_valid_r);
+  assign steps_hold[19] = go_r == started_seen_r;
+  assign steps_hold[20] = phase == PHASE_DRAIN || (u_ckpt.u_fill.fill_r == '0 &&
+      !u_ckpt.u_fill.rec_valid_r && !u_ckpt.u_fill.drop_pending_r);
+  assign steps_hold[21] = (!(phase == PHASE_PREP && u_ckpt.repeat_r) || seal_ordered_r) &&
+      (!repeat_r || sealed_once_r) && (!u_ckpt.repeat_r || sealed_once_r) &&
+      (phase != PHASE_IDLE || !sealed_once_r);
   assign lemma_steps = &steps_hold;
 
   logic started_r = 1'b0;

@@ -1,13 +1,14 @@
-// Journal and bitmap page planner. At the freeze we snapshot the ring
+// Journal, bitmap and tag page planner. At the freeze we snapshot the ring
 // pointers and work out, one add a cycle, the dumped tail in 1 KiB units:
 // start rounded down, end rounded up, newest 2 MiB kept. In the JOURNAL phase
-// we hand out one page at a time, journal first and bitmap after, and step
-// the ring offset 1 KiB a cycle between journal pages so it never needs a
-// modulo.
+// we hand out one page at a time, journal first, then bitmap, then the tag
+// pages, and step the ring offset 1 KiB a cycle between journal pages so it
+// never needs a modulo.
 module psb_ckpt_journal
   import psb_pkg::*;
 #(
-    localparam int PLAN_W = 8
+    parameter  int TAG_PAGES = 2,
+    localparam int PLAN_W    = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -49,6 +50,7 @@ module psb_ckpt_journal
   localparam int LIMIT_KIB = JOURNAL_MAX_BYTES / BURST_BYTES;
   localparam int BITMAP_W = $clog2(BITMAP_MAX_BYTES + 1);
   localparam int STEP_W = $clog2(PAGE_KIB);
+  localparam int TAG_COUNT_W = $clog2(TAG_PAGES + 2);
 
   typedef enum logic [2:0] {
     SNAP_IDLE,
@@ -65,6 +67,7 @@ module psb_ckpt_journal
     RUN_JOURNAL,
     RUN_ADVANCE,
     RUN_BITMAP,
+    RUN_TAG,
     RUN_DONE
   } run_state_e;
 
@@ -91,13 +94,15 @@ module psb_ckpt_journal
   logic [STEP_W-1:0] step_r;
   logic [PLAN_W-1:0] journal_issued_r;
   logic [PLAN_W-1:0] bitmap_issued_r;
+  logic [TAG_COUNT_W-1:0] tag_issued_r;
   logic [31:0] journal_bytes_r;
   logic [31:0] bitmap_bytes_r;
   logic take;
   logic [CALC_W-1:0] page_kib;
   logic [BITMAP_W-1:0] bitmap_page_len;
   logic journal_last;
-  logic after_journal_empty;
+  run_state_e after_journal;
+  run_state_e after_bitmap;
 
   assign o_snap_busy = (snap_state_r != SNAP_IDLE);
   assign o_snap_trunc = trunc_r;
@@ -110,7 +115,8 @@ module psb_ckpt_journal
   assign bitmap_page_len = (bitmap_left_r >= BITMAP_W'(PAYLOAD_BYTES)) ?
       BITMAP_W'(PAYLOAD_BYTES) : bitmap_left_r;
   assign journal_last = (left_r == page_kib);
-  assign after_journal_empty = (bitmap_len_r == '0);
+  assign after_bitmap = (TAG_PAGES == 0) ? RUN_DONE : RUN_TAG;
+  assign after_journal = (bitmap_len_r == '0) ? after_bitmap : RUN_BITMAP;
 
   always_comb begin
     o_page_valid  = 1'b0;
@@ -128,6 +134,13 @@ module psb_ckpt_journal
       o_page_len    = 32'(bitmap_page_len);
       o_page_src    = 32'(bitmap_issued_r) << PAGE_SHIFT;
     end
+    if (run_state_r == RUN_TAG) begin
+      o_page_valid  = 1'b1;
+      o_page_type   = PT_TAG;
+      o_page_offset = 32'(tag_issued_r) << PAGE_SHIFT;
+      o_page_len    = 32'(PAYLOAD_BYTES);
+      o_page_src    = 32'(tag_issued_r) << PAGE_SHIFT;
+    end
   end
 
   assign o_done = (run_state_r == RUN_DONE);
@@ -141,27 +154,28 @@ module psb_ckpt_journal
     case (run_state_r)
       RUN_IDLE: begin
         if (i_run) begin
-          if (journal_pages_r != '0) run_state_nxt = RUN_JOURNAL;
-          else if (!after_journal_empty) run_state_nxt = RUN_BITMAP;
-          else run_state_nxt = RUN_DONE;
+          run_state_nxt = (journal_pages_r != '0) ? RUN_JOURNAL : after_journal;
         end
       end
       RUN_JOURNAL: begin
         if (i_cut || (take && journal_last)) begin
-          run_state_nxt = after_journal_empty ? RUN_DONE : RUN_BITMAP;
+          run_state_nxt = after_journal;
         end else if (take) begin
           run_state_nxt = RUN_ADVANCE;
         end
       end
       RUN_ADVANCE: begin
         if (i_cut) begin
-          run_state_nxt = after_journal_empty ? RUN_DONE : RUN_BITMAP;
+          run_state_nxt = after_journal;
         end else if (step_r == STEP_W'(PAGE_KIB - 1)) begin
           run_state_nxt = RUN_JOURNAL;
         end
       end
       RUN_BITMAP: begin
-        if (take && bitmap_left_r == bitmap_page_len) run_state_nxt = RUN_DONE;
+        if (take && bitmap_left_r == bitmap_page_len) run_state_nxt = after_bitmap;
+      end
+      RUN_TAG: begin
+        if (take && 32'(tag_issued_r) == TAG_PAGES - 1) run_state_nxt = RUN_DONE;
       end
       default: ;
     endcase
@@ -178,6 +192,7 @@ module psb_ckpt_journal
       bitmap_pages_r   <= '0;
       journal_issued_r <= '0;
       bitmap_issued_r  <= '0;
+      tag_issued_r     <= '0;
       journal_bytes_r  <= '0;
       bitmap_bytes_r   <= '0;
       step_r           <= '0;
@@ -204,6 +219,7 @@ module psb_ckpt_journal
         trunc_r          <= 1'b0;
         journal_issued_r <= '0;
         bitmap_issued_r  <= '0;
+        tag_issued_r     <= '0;
         journal_bytes_r  <= '0;
         bitmap_bytes_r   <= '0;
       end
@@ -216,6 +232,9 @@ module psb_ckpt_journal
       if (take && run_state_r == RUN_BITMAP) begin
         bitmap_issued_r <= bitmap_issued_r + 1'b1;
         bitmap_bytes_r  <= bitmap_bytes_r + o_page_len;
+      end
+      if (take && run_state_r == RUN_TAG) begin
+        tag_issued_r <= tag_issued_r + 1'b1;
       end
       step_r <= (run_state_r == RUN_ADVANCE) ? step_r + 1'b1 : '0;
     end
@@ -304,6 +323,14 @@ module psb_ckpt_journal
   a_ring_in_range :
   assert property (p_ring_in_range)
   else $error("psb_ckpt_journal ring offset outside the ring");
+
+  property p_tag_pages_last;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> 32'(tag_issued_r) == TAG_PAGES;
+  endproperty
+  a_tag_pages_last :
+  assert property (p_tag_pages_last)
+  else $error("psb_ckpt_journal planning done with %0d tag pages issued", tag_issued_r);
+
 `endif
 
 endmodule

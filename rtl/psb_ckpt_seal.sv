@@ -2,7 +2,9 @@
 // two 32-bit banks, even and odd pages, read together as one payload word, and
 // the not-placed bits in flops) and stream the 2,048 payload words from word 0
 // on every seal start. The entry codes are read from the status RAM one word a
-// cycle, so the stream runs at one beat a cycle.
+// cycle, so the stream runs at one beat a cycle. At a freeze we clear the
+// not-placed bits from the dump's first page on, one word a cycle, and keep
+// those of the pages that the chain inherits.
 module psb_ckpt_seal
   import psb_pkg::*;
 #(
@@ -19,15 +21,19 @@ module psb_ckpt_seal
     input logic i_rst_n,
 
     // page records
-    input logic                 i_clear,
-    input logic                 i_page_valid,
-    input logic [    SEQ_W-1:0] i_page_seq,
-    input logic [         31:0] i_page_crc,
-    input logic                 i_page_unplaced,
-    input logic [SEQ_CNT_W-1:0] i_pages,
+    input  logic                 i_clear,
+    input  logic [SEQ_CNT_W-1:0] i_keep_below,
+    output logic                 o_clearing,
+    output logic                 o_kept_unplaced,
+    input  logic                 i_page_valid,
+    input  logic [    SEQ_W-1:0] i_page_seq,
+    input  logic [         31:0] i_page_crc,
+    input  logic                 i_page_unplaced,
+    input  logic [SEQ_CNT_W-1:0] i_pages,
 
-    // words 0 to 7, stable while the seal is streamed
-    input logic [HEAD_WORDS-1:0][BEAT_W-1:0] i_head,
+    // words 0 to 7 and the chain links, stable while the seal is streamed
+    input logic [ HEAD_WORDS-1:0][BEAT_W-1:0] i_head,
+    input logic [CHAIN_LINKS-1:0][BEAT_W-1:0] i_links,
 
     // seal stream
     input  logic              i_enable,
@@ -49,6 +55,8 @@ module psb_ckpt_seal
   localparam int CRC_W = $clog2(CRC_WORDS);
   localparam int UNPLACED_WORDS = (MAX_PAGES + BEAT_W - 1) / BEAT_W;
   localparam int UNPLACED_W = $clog2(UNPLACED_WORDS);
+  localparam int BIT_W = $clog2(BEAT_W);
+  localparam int LINK_W = $clog2(CHAIN_LINKS);
   localparam int WORD_W = $clog2(PAYLOAD_BEATS);
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -58,6 +66,7 @@ module psb_ckpt_seal
     PART_CRC,
     PART_STATUS,
     PART_UNPLACED,
+    PART_LINKS,
     PART_ZERO
   } part_e;
 
@@ -68,6 +77,11 @@ module psb_ckpt_seal
 
   // page records
   logic [UNPLACED_WORDS-1:0][BEAT_W-1:0] unplaced_r;
+  logic clearing_r;
+  logic [UNPLACED_W-1:0] clear_word_r;
+  logic [BEAT_W-1:0] keep_mask;
+  logic [BEAT_W-1:0] kept_bits;
+  logic kept_unplaced_r;
   logic crc_even_we;
   logic crc_odd_we;
   logic [CRC_W-1:0] crc_waddr;
@@ -91,6 +105,7 @@ module psb_ckpt_seal
   logic stage_even_ok_r;
   logic stage_odd_ok_r;
   logic [UNPLACED_W-1:0] stage_unplaced_r;
+  logic [LINK_W-1:0] stage_link_r;
   seal_beat_t stage_beat;
 
   // output FIFO
@@ -148,6 +163,9 @@ module psb_ckpt_seal
     end else if (word_r >= WORD_W'(SEAL_WORD_UNPLACED) &&
                  word_r < WORD_W'(SEAL_WORD_UNPLACED + UNPLACED_WORDS)) begin
       part = PART_UNPLACED;
+    end else if (word_r >= WORD_W'(SEAL_WORD_LINKS) &&
+                 word_r < WORD_W'(SEAL_WORD_LINKS + CHAIN_LINKS)) begin
+      part = PART_LINKS;
     end
   end
 
@@ -167,6 +185,7 @@ module psb_ckpt_seal
       end
       PART_STATUS: stage_beat.data = i_status_codes;
       PART_UNPLACED: stage_beat.data = unplaced_r[stage_unplaced_r];
+      PART_LINKS: stage_beat.data = i_links[stage_link_r];
       default: stage_beat.data = '0;
     endcase
   end
@@ -190,13 +209,32 @@ module psb_ckpt_seal
   assign o_seal_last = out_beat.last;
   assign o_busy = streaming_r || stage_valid_r || (fifo_count != '0);
 
+  // not-placed bits kept below the first page of the dump
+  always_comb begin
+    keep_mask = '0;
+    if (clear_word_r < UNPLACED_W'(i_keep_below >> BIT_W)) begin
+      keep_mask = '1;
+    end else if (clear_word_r == UNPLACED_W'(i_keep_below >> BIT_W)) begin
+      for (int bit_index = 0; bit_index < BEAT_W; bit_index++) begin
+        keep_mask[bit_index] = (BIT_W'(bit_index) < i_keep_below[BIT_W-1:0]);
+      end
+    end
+  end
+
+  assign kept_bits = unplaced_r[clear_word_r] & keep_mask;
+  assign o_clearing = clearing_r;
+  assign o_kept_unplaced = kept_unplaced_r;
+
   // control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      streaming_r   <= 1'b0;
-      word_r        <= '0;
-      stage_valid_r <= 1'b0;
-      unplaced_r    <= '0;
+      streaming_r     <= 1'b0;
+      word_r          <= '0;
+      stage_valid_r   <= 1'b0;
+      unplaced_r      <= '0;
+      clearing_r      <= 1'b0;
+      clear_word_r    <= '0;
+      kept_unplaced_r <= 1'b0;
     end else begin
       stage_valid_r <= issue;
       if (i_start_valid && o_start_ready) begin
@@ -207,9 +245,16 @@ module psb_ckpt_seal
         if (word_r == WORD_W'(PAYLOAD_BEATS - 1)) streaming_r <= 1'b0;
       end
       if (i_clear) begin
-        unplaced_r <= '0;
+        clearing_r      <= 1'b1;
+        clear_word_r    <= '0;
+        kept_unplaced_r <= 1'b0;
+      end else if (clearing_r) begin
+        unplaced_r[clear_word_r] <= kept_bits;
+        if (kept_bits != '0) kept_unplaced_r <= 1'b1;
+        clear_word_r <= clear_word_r + 1'b1;
+        if (clear_word_r == UNPLACED_W'(UNPLACED_WORDS - 1)) clearing_r <= 1'b0;
       end else if (i_page_valid && i_page_unplaced) begin
-        unplaced_r[UNPLACED_W'(i_page_seq>>$clog2(BEAT_W))][i_page_seq[$clog2(BEAT_W)-1:0]] <= 1'b1;
+        unplaced_r[UNPLACED_W'(i_page_seq>>BIT_W)][i_page_seq[BIT_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -223,6 +268,7 @@ module psb_ckpt_seal
       stage_even_ok_r  <= SEQ_CNT_W'({crc_offset, 1'b0}) < i_pages;
       stage_odd_ok_r   <= SEQ_CNT_W'({crc_offset, 1'b1}) < i_pages;
       stage_unplaced_r <= UNPLACED_W'(word_r - WORD_W'(SEAL_WORD_UNPLACED));
+      stage_link_r     <= LINK_W'(word_r - WORD_W'(SEAL_WORD_LINKS));
     end
   end
 
@@ -252,7 +298,7 @@ module psb_ckpt_seal
   else $error("psb_ckpt_seal FIFO credit lost");
 
   property p_no_record_while_streaming;
-    @(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !i_page_valid && !i_clear;
+    @(posedge i_clk) disable iff (!i_rst_n) o_busy || clearing_r |-> !i_page_valid && !i_clear;
   endproperty
   a_no_record_while_streaming :
   assert property (p_no_record_while_streaming)
@@ -264,6 +310,23 @@ module psb_ckpt_seal
   a_page_in_range :
   assert property (p_page_in_range)
   else $error("psb_ckpt_seal page %0d beyond MAX_PAGES", i_page_seq);
+
+  property p_kept_below_first;
+    @(posedge i_clk) disable iff (!i_rst_n) clearing_r && kept_bits != '0 |->
+        (32'(clear_word_r) << BIT_W) < 32'(i_keep_below);
+  endproperty
+  a_kept_below_first :
+  assert property (p_kept_below_first)
+  else $error("psb_ckpt_seal kept a not-placed bit at or above the dump's first page");
+
+  property p_keep_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) clearing_r |=> $stable(
+        i_keep_below
+    );
+  endproperty
+  a_keep_stable :
+  assert property (p_keep_stable)
+  else $error("psb_ckpt_seal first page changed during the clear sweep");
 `endif
 
 endmodule

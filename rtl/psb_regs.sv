@@ -31,6 +31,7 @@ module psb_regs
     // configuration and commands
     output cfg_t        o_cfg,
     output logic        o_cfg_ok,
+    output logic        o_config_write,
     output logic        o_cmd_valid,
     input  logic        i_cmd_ready,
     output cmd_e        o_cmd,
@@ -54,6 +55,8 @@ module psb_regs
     input logic  [ENTRY_CNT_W-1:0]                  i_skipped,
     input logic  [ENTRY_CNT_W-1:0]                  i_poisoned,
     input logic  [  SEQ_CNT_W-1:0]                  i_pages,
+    input logic  [      GEN_W-1:0]                  i_dump_generation,
+    input logic  [ APB_DATA_W-1:0]                  i_dump_links,
     input logic                                     i_seal_failed,
     input logic                                     i_incomplete,
     input logic                                     i_resume_busy,
@@ -104,6 +107,11 @@ module psb_regs
   localparam logic [11:0] OFS_RESUME_GENERATION = 12'h064;
   localparam logic [11:0] OFS_RESUME_PAGES = 12'h068;
   localparam logic [11:0] OFS_RESUME_NEWEST = 12'h074;
+  localparam logic [11:0] OFS_DUMP_GENERATION = 12'h06C;
+  localparam logic [11:0] OFS_DUMP_LINKS = 12'h070;
+  localparam logic [11:0] OFS_JOURNAL_START = 12'h394;
+  localparam logic [11:0] OFS_JOURNAL_END = 12'h398;
+  localparam logic [11:0] OFS_JOURNAL_FULL = 12'h39C;
   localparam logic [11:0] OFS_RESUME_COUNTER = 12'h080;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5053_4C01;
@@ -188,6 +196,8 @@ module psb_regs
   logic                          config_open;
   logic                          window_refused;
   logic                          control_write;
+  logic                          journal_pointer;
+  logic                          config_write_r;
   logic                          cmd_write;
   logic                          cmd_refused;
   logic                          status_hit;
@@ -269,6 +279,8 @@ module psb_regs
       OFS_RESUME_GENERATION: status_rdata = i_resume_generation;
       OFS_RESUME_PAGES:      status_rdata = APB_DATA_W'(i_resume_pages);
       OFS_RESUME_NEWEST:     status_rdata = i_resume_newest;
+      OFS_DUMP_GENERATION:   status_rdata = i_dump_generation;
+      OFS_DUMP_LINKS:        status_rdata = i_dump_links;
       default: begin
         if (offset[11:5] == OFS_RESUME_COUNTER[11:5]) begin
           status_rdata = APB_DATA_W'(i_resume_counters[offset[4:2]]);
@@ -281,6 +293,7 @@ module psb_regs
 
   // control block writes
   assign control_write = request_write && control_access;
+  assign journal_pointer = offset inside {OFS_JOURNAL_START, OFS_JOURNAL_END, OFS_JOURNAL_FULL};
   assign cmd_write = control_write && (offset == OFS_CMD);
   assign cmd_refused = cmd_busy_r || (i_pwdata > APB_DATA_W'(CMD_RESUME));
 
@@ -438,6 +451,18 @@ module psb_regs
       end
     end
   end
+
+  // accepted configuration or pool writes, which end a repeat-dump chain
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_write_r <= 1'b0;
+    end else begin
+      config_write_r <= (control_write && cfg_hit && !cfg_refused && !journal_pointer) ||
+          (request_write && pool_access && !window_refused);
+    end
+  end
+
+  assign o_config_write   = config_write_r;
 
   // Gate the handshake outputs with the reset input, so they are low from
   // the first cycle of a reset and not only after its first clock edge.

@@ -2,10 +2,13 @@
 // DRAIN, JOURNAL and SEAL to SEALED, each dump phase with its own cycle
 // budget, and take firmware commands in between. A power return before DRAIN
 // aborts the dump, while from DRAIN on the dump is always sealed. After an
-// incomplete dump a new fault in IDLE or SEALED starts a repeat dump at SHED.
+// incomplete dump a new fault in IDLE or SEALED starts a repeat dump at SHED,
+// which goes back to where it started when ckpt finds no room for it.
 module psb_seq
   import psb_pkg::*;
-(
+#(
+    parameter int ENTRIES = 2048
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -15,6 +18,8 @@ module psb_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_cfg_ok,
     input logic i_pool_ok,
+    input logic i_config_write,
+    input logic [GEN_W-1:0] i_resume_newest,
 
     // firmware commands
     input  logic        i_cmd_valid,
@@ -54,20 +59,27 @@ module psb_seq
     input  entry_rec_t                                i_wrec,
 
     // ckpt
-    output logic             o_rec_valid,
-    input  logic             i_rec_ready,
-    output entry_rec_t       o_rec,
-    output logic             o_ck_cmd_valid,
-    input  logic             i_ck_cmd_ready,
-    output ck_cmd_e          o_ck_cmd,
-    output logic             o_ck_repeat,
-    input  logic             i_ck_started,
-    input  logic             i_ck_journal_done,
-    input  logic             i_ck_sealed,
-    input  logic             i_ck_seal_failed,
-    input  logic             i_ck_incomplete,
-    input  logic             i_ck_ent_done_valid,
-    input  logic       [2:0] i_ck_ent_done_count,
+    output logic                     o_rec_valid,
+    input  logic                     i_rec_ready,
+    output entry_rec_t               o_rec,
+    output logic                     o_rec_inherited,
+    output logic                     o_inherit_read,
+    output logic       [ENTRY_W-1:0] o_inherit_entry,
+    input  logic                     i_inherited,
+    output logic                     o_ck_cmd_valid,
+    input  logic                     i_ck_cmd_ready,
+    output ck_cmd_e                  o_ck_cmd,
+    output logic                     o_ck_repeat,
+    input  logic                     i_ck_started,
+    input  logic                     i_ck_refused,
+    input  logic                     i_ck_journal_done,
+    input  logic                     i_ck_sealed,
+    input  logic                     i_ck_seal_failed,
+    input  logic                     i_ck_incomplete,
+    input  logic                     i_ck_chain_full,
+    input  logic       [  GEN_W-1:0] i_ck_generation,
+    input  logic                     i_ck_ent_done_valid,
+    input  logic       [        2:0] i_ck_ent_done_count,
 
     // resume
     output logic o_resume_start,
@@ -82,9 +94,7 @@ module psb_seq
     STEP_QUIESCE_ACK,
     STEP_QUIESCE_IDLE,
     STEP_FREEZE,
-    STEP_WALK_NEXT,
-    STEP_WALK_REQ,
-    STEP_WALK_RECORDS,
+    STEP_WALK,
     STEP_DRAIN_END,
     STEP_DRAIN_END_WAIT
   } step_e;
@@ -92,103 +102,111 @@ module psb_seq
   localparam int BUDGET_W = 32;
   localparam int STARTS_W = 2;
 
-  mode_e                          mode_r;
-  mode_e                          mode_nxt;
-  step_e                          step_r;
-  step_e                          step_nxt;
-  mode_e                          origin_r;
-  mode_e                          origin_nxt;
-  logic                           repeat_r;
-  logic                           repeat_nxt;
-  logic                           incomplete_r;
-  logic                           incomplete_nxt;
-  logic                           seal_fresh_r;
-  logic                           seal_fresh_nxt;
-  logic        [SHED_DOMAINS-1:0] shed_r;
-  logic        [SHED_DOMAINS-1:0] shed_nxt;
-  logic                           quiesce_r;
-  logic                           quiesce_nxt;
-  logic        [     CLASSES-1:0] classes_left_r;
-  logic        [     CLASSES-1:0] classes_left_nxt;
-  logic        [     CLASSES-1:0] classes_frozen_r;
-  logic                           freeze;
-  logic                           walk_valid_r;
-  logic                           walk_valid_nxt;
-  logic        [     CLASS_W-1:0] walk_class_r;
-  logic        [     CLASS_W-1:0] walk_class_nxt;
-  logic                           ck_valid_r;
-  logic                           ck_valid_nxt;
-  ck_cmd_e                        ck_cmd_r;
-  ck_cmd_e                        ck_cmd_nxt;
-  logic                           ck_repeat_r;
-  logic                           ck_repeat_nxt;
-  logic                           ck_take;
-  logic        [    STARTS_W-1:0] starts_r;
-  logic                           journal_done_r;
-  logic                           journal_done_nxt;
-  logic                           journal_cut_r;
-  logic                           journal_cut_nxt;
-  logic                           stopped_r;
-  logic                           stopped_nxt;
-  logic                           unfence_nxt;
-  logic                           resume_start_nxt;
-  logic                           resume_stop_nxt;
-  logic                           drain_start;
-  logic        [    BUDGET_W-1:0] timer_r;
-  logic                           expired_r;
-  logic                           timeout_logged_r;
-  logic                           timeout_logged_nxt;
-  logic        [    BUDGET_W-1:0] budget;
-  logic        [      EVENTS-1:0] events_nxt;
-  logic                           cmd_busy_r;
-  logic                           cmd_busy_nxt;
-  cmd_e                           cmd_r;
-  cmd_status_e                    cmd_status;
-  logic                           cmd_eval;
-  logic                           rec_empty;
-  logic                           rec_last_taken;
-  logic                           rec_cut;
+  mode_e                      mode_r;
+  mode_e                      mode_nxt;
+  step_e                      step_r;
+  step_e                      step_nxt;
+  mode_e                      origin_r;
+  mode_e                      origin_nxt;
+  logic                       repeat_r;
+  logic                       repeat_nxt;
+  logic                       fault_settled;
+  logic                       chain_repeat;
+  logic                       chain_refused;
+  logic                       generation_ok;
+  logic                       arm_go;
+  logic                       seal_end;
+  logic                       freeze_refused;
+  logic    [SHED_DOMAINS-1:0] shed_r;
+  logic    [SHED_DOMAINS-1:0] shed_nxt;
+  logic                       quiesce_r;
+  logic                       quiesce_nxt;
+  logic                       freeze;
+  logic                       ck_valid_r;
+  logic                       ck_valid_nxt;
+  ck_cmd_e                    ck_cmd_r;
+  ck_cmd_e                    ck_cmd_nxt;
+  logic                       ck_repeat_r;
+  logic                       ck_repeat_nxt;
+  logic                       ck_take;
+  logic    [    STARTS_W-1:0] starts_r;
+  logic                       journal_done_r;
+  logic                       journal_done_nxt;
+  logic                       journal_cut_r;
+  logic                       journal_cut_nxt;
+  logic                       stopped_r;
+  logic                       stopped_nxt;
+  logic                       unfence_nxt;
+  logic                       resume_start_nxt;
+  logic                       resume_stop_nxt;
+  logic                       drain_start;
+  logic    [    BUDGET_W-1:0] timer_r;
+  logic                       expired_r;
+  logic                       timeout_logged_r;
+  logic                       timeout_logged_nxt;
+  logic    [    BUDGET_W-1:0] budget;
+  logic    [      EVENTS-1:0] events_nxt;
+  cmd_e                       cmd_r;
+  logic                       cmd_accept;
+  logic                       cmd_refused;
+  logic                       rec_cut;
+  logic                       drain_done;
 
   assign ck_take = o_ck_cmd_valid && i_ck_cmd_ready;
   assign freeze = (mode_r == MODE_QUIESCE) && (step_nxt == STEP_FREEZE) && (step_r != STEP_FREEZE);
 
   // -------------------------------------------------------------------------
-  // Command checks
+  // Commands and the repeat-dump chain
   // -------------------------------------------------------------------------
 
-  // A command waits while a fault pulse is being handled, so it always sees
-  // the mode the fault leads to.
-  assign cmd_eval = cmd_busy_r && !i_fault;
+  assign seal_end = (mode_r == MODE_SEAL) && (i_ck_sealed || i_ck_seal_failed);
+  assign arm_go = cmd_accept && (cmd_r == CMD_ARM);
 
-  always_comb begin
-    cmd_status = CMD_OK;
-    unique case (cmd_r)
-      CMD_ARM: begin
-        if (mode_r != MODE_IDLE) begin
-          cmd_status = CMD_BAD_MODE;
-        end else if (!i_wcq_ready) begin
-          cmd_status = CMD_NOT_READY;
-        end else if (!i_pwr_ok) begin
-          cmd_status = CMD_POWER_NOT_OK;
-        end else if (!i_cfg_ok) begin
-          cmd_status = CMD_BAD_CONFIG;
-        end else if (!i_pool_ok) begin
-          cmd_status = CMD_EMPTY_POOL;
-        end
-      end
-      CMD_RELEASE: begin
-        if (mode_r != MODE_SEALED) begin
-          cmd_status = CMD_BAD_MODE;
-        end
-      end
-      CMD_RESUME: begin
-        if (mode_r != MODE_IDLE) begin
-          cmd_status = CMD_BAD_MODE;
-        end
-      end
-      default: cmd_status = CMD_BAD_MODE;
-    endcase
-  end
+  // An aborted freeze can leave an older start outstanding, so only the
+  // answer to our own start counts.
+  assign freeze_refused = (mode_r == MODE_QUIESCE) && (step_r == STEP_FREEZE) && i_ck_refused &&
+      !ck_valid_r && (starts_r == STARTS_W'(1));
+
+  psb_seq_cmd u_cmd (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cmd_valid    (i_cmd_valid),
+      .o_cmd_ready    (o_cmd_ready),
+      .i_cmd          (i_cmd),
+      .o_cmd_done     (o_cmd_done),
+      .o_cmd_status   (o_cmd_status),
+      .i_hold         (i_fault || fault_settled),
+      .i_mode         (mode_r),
+      .i_wcq_ready    (i_wcq_ready),
+      .i_pwr_ok       (i_pwr_ok),
+      .i_cfg_ok       (i_cfg_ok),
+      .i_generation_ok(generation_ok),
+      .i_pool_ok      (i_pool_ok),
+      .o_accept       (cmd_accept),
+      .o_command      (cmd_r),
+      .o_refused      (cmd_refused)
+  );
+
+  psb_seq_chain u_chain (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_mode           (mode_r),
+      .i_fault          (i_fault),
+      .i_return         (i_return),
+      .i_arm            (arm_go),
+      .i_config_write   (i_config_write),
+      .i_seal_end       (seal_end),
+      .i_seal_failed    (i_ck_seal_failed),
+      .i_incomplete     (i_ck_incomplete),
+      .i_chain_full     (i_ck_chain_full),
+      .i_generation     (i_cfg.generation),
+      .i_dump_generation(i_ck_generation),
+      .i_resume_newest  (i_resume_newest),
+      .o_generation_ok  (generation_ok),
+      .o_fault          (fault_settled),
+      .o_repeat         (chain_repeat),
+      .o_refused        (chain_refused)
+  );
 
   // -------------------------------------------------------------------------
   // Mode and step
@@ -199,13 +217,8 @@ module psb_seq
     step_nxt           = step_r;
     origin_nxt         = origin_r;
     repeat_nxt         = repeat_r;
-    incomplete_nxt     = incomplete_r;
-    seal_fresh_nxt     = 1'b0;
     shed_nxt           = shed_r;
     quiesce_nxt        = quiesce_r;
-    classes_left_nxt   = classes_left_r;
-    walk_valid_nxt     = walk_valid_r && !i_walk_ready;
-    walk_class_nxt     = walk_class_r;
     ck_valid_nxt       = ck_valid_r && !i_ck_cmd_ready;
     ck_cmd_nxt         = ck_cmd_r;
     ck_repeat_nxt      = ck_repeat_r;
@@ -221,15 +234,15 @@ module psb_seq
 
     unique case (mode_r)
       MODE_IDLE, MODE_SEALED: begin
-        if (mode_r == MODE_SEALED && seal_fresh_r) begin
-          incomplete_nxt = incomplete_r || i_ck_incomplete;
-        end
-        if (i_fault && (incomplete_r || (seal_fresh_r && i_ck_incomplete))) begin
+        if (chain_repeat) begin
           mode_nxt                   = MODE_SHED;
           origin_nxt                 = mode_r;
           repeat_nxt                 = 1'b1;
           shed_nxt                   = i_cfg.shed_mask;
           events_nxt[EV_REPEAT_DUMP] = 1'b1;
+        end
+        if (chain_refused) begin
+          events_nxt[EV_REPEAT_REFUSED] = 1'b1;
         end
       end
 
@@ -289,13 +302,13 @@ module psb_seq
             end
           end
           STEP_FREEZE: begin
-            // An aborted freeze can leave an older start outstanding, so we
-            // wait for the started pulse that answers our own.
             if (i_ck_started && !ck_valid_r && (starts_r == STARTS_W'(1))) begin
-              mode_nxt         = MODE_DRAIN;
-              step_nxt         = STEP_WALK_NEXT;
-              classes_left_nxt = classes_frozen_r;
-              drain_start      = 1'b1;
+              mode_nxt    = MODE_DRAIN;
+              step_nxt    = STEP_WALK;
+              drain_start = 1'b1;
+            end
+            if (freeze_refused) begin
+              events_nxt[EV_REPEAT_REFUSED] = 1'b1;
             end
           end
           default: step_nxt = STEP_QUIESCE_ACK;
@@ -308,32 +321,13 @@ module psb_seq
           events_nxt[EV_DRAIN_TIMEOUT] = 1'b1;
         end
         unique case (step_r)
-          STEP_WALK_NEXT: begin
-            if (classes_left_r == '0) begin
+          STEP_WALK: begin
+            if (drain_done) begin
               step_nxt = STEP_DRAIN_END;
-            end else begin
-              step_nxt       = STEP_WALK_REQ;
-              walk_valid_nxt = 1'b1;
-              for (int class_index = CLASSES - 1; class_index >= 0; class_index--) begin
-                if (classes_left_r[class_index]) begin
-                  walk_class_nxt = CLASS_W'(class_index);
-                end
-              end
-              classes_left_nxt[walk_class_nxt] = 1'b0;
-            end
-          end
-          STEP_WALK_REQ: begin
-            if (i_walk_ready) begin
-              step_nxt = STEP_WALK_RECORDS;
-            end
-          end
-          STEP_WALK_RECORDS: begin
-            if (rec_last_taken) begin
-              step_nxt = STEP_WALK_NEXT;
             end
           end
           STEP_DRAIN_END: begin
-            if (rec_empty && !ck_valid_r) begin
+            if (!ck_valid_r) begin
               step_nxt     = STEP_DRAIN_END_WAIT;
               ck_valid_nxt = 1'b1;
               ck_cmd_nxt   = CK_DRAIN_END;
@@ -349,7 +343,7 @@ module psb_seq
               journal_cut_nxt  = 1'b0;
             end
           end
-          default: step_nxt = STEP_WALK_NEXT;
+          default: step_nxt = STEP_WALK;
         endcase
         if (rec_cut) begin
           events_nxt[EV_CLASS_CUT] = 1'b1;
@@ -387,11 +381,9 @@ module psb_seq
           timeout_logged_nxt = 1'b1;
           events_nxt[EV_SEAL_TIMEOUT] = 1'b1;
         end
-        if (i_ck_sealed || i_ck_seal_failed) begin
-          mode_nxt       = MODE_SEALED;
-          step_nxt       = STEP_NONE;
-          incomplete_nxt = i_ck_incomplete || i_ck_seal_failed;
-          seal_fresh_nxt = 1'b1;
+        if (seal_end) begin
+          mode_nxt = MODE_SEALED;
+          step_nxt = STEP_NONE;
           if (i_ck_seal_failed) begin
             events_nxt[EV_SEAL_FAIL] = 1'b1;
           end else begin
@@ -406,9 +398,10 @@ module psb_seq
       end
     endcase
 
-    // Abort on a power return before DRAIN. A repeat dump goes back to
-    // where it started, and SEALED keeps its shed and quiesce requests.
-    if (i_return && (mode_r inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE})) begin
+    // Abort on a power return before DRAIN, or when ckpt finds no room for a
+    // repeat dump. A repeat dump goes back to where it started, and SEALED
+    // keeps its shed and quiesce requests.
+    if ((i_return && (mode_r inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE})) || freeze_refused) begin
       mode_nxt     = origin_r;
       step_nxt     = STEP_NONE;
       ck_valid_nxt = ck_valid_r && !i_ck_cmd_ready;
@@ -423,35 +416,28 @@ module psb_seq
     end
 
     // firmware commands
-    cmd_busy_nxt = cmd_busy_r;
-    if (cmd_eval) begin
-      cmd_busy_nxt = 1'b0;
-      if (cmd_status != CMD_OK) begin
-        events_nxt[EV_CMD_REFUSED] = 1'b1;
-      end else begin
-        unique case (cmd_r)
-          CMD_ARM: begin
-            mode_nxt       = MODE_ARMED;
-            unfence_nxt    = 1'b1;
-            incomplete_nxt = 1'b0;
-            repeat_nxt     = 1'b0;
-          end
-          CMD_RELEASE: begin
-            mode_nxt    = MODE_IDLE;
-            shed_nxt    = '0;
-            quiesce_nxt = 1'b0;
-          end
-          CMD_RESUME: begin
-            mode_nxt         = MODE_RESUME;
-            stopped_nxt      = 1'b0;
-            resume_start_nxt = 1'b1;
-          end
-          default: ;
-        endcase
-      end
+    if (cmd_refused) begin
+      events_nxt[EV_CMD_REFUSED] = 1'b1;
     end
-    if (i_cmd_valid && o_cmd_ready) begin
-      cmd_busy_nxt = 1'b1;
+    if (cmd_accept) begin
+      unique case (cmd_r)
+        CMD_ARM: begin
+          mode_nxt    = MODE_ARMED;
+          unfence_nxt = 1'b1;
+          repeat_nxt  = 1'b0;
+        end
+        CMD_RELEASE: begin
+          mode_nxt    = MODE_IDLE;
+          shed_nxt    = '0;
+          quiesce_nxt = 1'b0;
+        end
+        CMD_RESUME: begin
+          mode_nxt         = MODE_RESUME;
+          stopped_nxt      = 1'b0;
+          resume_start_nxt = 1'b1;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -498,23 +484,14 @@ module psb_seq
       step_r         <= STEP_NONE;
       origin_r       <= MODE_ARMED;
       repeat_r       <= 1'b0;
-      incomplete_r   <= 1'b0;
-      seal_fresh_r   <= 1'b0;
       shed_r         <= '0;
       quiesce_r      <= 1'b0;
-      classes_left_r <= '0;
-      walk_valid_r   <= 1'b0;
-      walk_class_r   <= '0;
       ck_valid_r     <= 1'b0;
       ck_cmd_r       <= CK_START;
       ck_repeat_r    <= 1'b0;
       journal_done_r <= 1'b0;
       journal_cut_r  <= 1'b0;
       stopped_r      <= 1'b0;
-      cmd_busy_r     <= 1'b0;
-      o_cmd_ready    <= 1'b0;
-      o_cmd_done     <= 1'b0;
-      o_cmd_status   <= CMD_OK;
       o_unfence      <= 1'b0;
       o_resume_start <= 1'b0;
       o_resume_stop  <= 1'b0;
@@ -524,35 +501,18 @@ module psb_seq
       step_r         <= step_nxt;
       origin_r       <= origin_nxt;
       repeat_r       <= repeat_nxt;
-      incomplete_r   <= incomplete_nxt;
-      seal_fresh_r   <= seal_fresh_nxt;
       shed_r         <= shed_nxt;
       quiesce_r      <= quiesce_nxt;
-      classes_left_r <= classes_left_nxt;
-      walk_valid_r   <= walk_valid_nxt;
-      walk_class_r   <= walk_class_nxt;
       ck_valid_r     <= ck_valid_nxt;
       ck_cmd_r       <= ck_cmd_nxt;
       ck_repeat_r    <= ck_repeat_nxt;
       journal_done_r <= journal_done_nxt;
       journal_cut_r  <= journal_cut_nxt;
       stopped_r      <= stopped_nxt;
-      cmd_busy_r     <= cmd_busy_nxt;
-      o_cmd_ready    <= !cmd_busy_nxt;
-      o_cmd_done     <= cmd_eval;
-      o_cmd_status   <= cmd_eval ? cmd_status : CMD_OK;
       o_unfence      <= unfence_nxt;
       o_resume_start <= resume_start_nxt;
       o_resume_stop  <= resume_stop_nxt;
       o_events       <= events_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_r <= CMD_ARM;
-    end else if (i_cmd_valid && o_cmd_ready) begin
-      cmd_r <= i_cmd;
     end
   end
 
@@ -561,18 +521,8 @@ module psb_seq
     if (!i_rst_n) begin
       starts_r <= '0;
     end else begin
-      starts_r <= starts_r + STARTS_W'(ck_take && (o_ck_cmd == CK_START)) - STARTS_W'(i_ck_started);
-    end
-  end
-
-  // classes with entries at the freeze
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      classes_frozen_r <= '0;
-    end else if (freeze) begin
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        classes_frozen_r[class_index] <= (i_class_count[class_index] != '0);
-      end
+      starts_r <= starts_r + STARTS_W'(ck_take && (o_ck_cmd == CK_START)) -
+          STARTS_W'(i_ck_started || i_ck_refused);
     end
   end
 
@@ -581,64 +531,47 @@ module psb_seq
   assign o_health_enable = (mode_r inside {MODE_IDLE, MODE_ARMED});
   assign o_shed_req      = shed_r;
   assign o_quiesce_req   = quiesce_r;
-  assign o_walk_valid    = walk_valid_r;
-  assign o_walk_class    = walk_class_r;
   assign o_ck_cmd_valid  = ck_valid_r;
   assign o_ck_cmd        = ck_cmd_r;
   assign o_ck_repeat     = ck_repeat_r;
 
   // -------------------------------------------------------------------------
-  // Record stage and energy rule
+  // Class walk, record stage and energy rule
   // -------------------------------------------------------------------------
 
-  psb_seq_energy u_energy (
+  psb_seq_drain #(
+      .ENTRIES(ENTRIES)
+  ) u_drain (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_energy_per_entry(i_cfg.energy_per_entry),
       .i_energy_reserve  (i_cfg.energy_reserve),
       .i_energy          (i_energy),
       .i_energy_valid    (i_energy_valid),
+      .i_freeze          (freeze),
+      .i_class_count     (i_class_count),
       .i_start           (drain_start),
-      .i_enable          (step_r inside {STEP_WALK_REQ, STEP_WALK_RECORDS}),
       .i_expired         (expired_r),
-      .o_empty           (rec_empty),
-      .o_last_taken      (rec_last_taken),
+      .o_done            (drain_done),
       .o_cut             (rec_cut),
       .i_ent_done_valid  (i_ck_ent_done_valid),
       .i_ent_done_count  (i_ck_ent_done_count),
+      .o_inherit_read    (o_inherit_read),
+      .o_inherit_entry   (o_inherit_entry),
+      .i_inherited       (i_inherited),
+      .o_walk_valid      (o_walk_valid),
+      .i_walk_ready      (i_walk_ready),
+      .o_walk_class      (o_walk_class),
       .i_wrec_valid      (i_wrec_valid),
       .o_wrec_ready      (o_wrec_ready),
       .i_wrec            (i_wrec),
       .o_rec_valid       (o_rec_valid),
       .i_rec_ready       (i_rec_ready),
-      .o_rec             (o_rec)
+      .o_rec             (o_rec),
+      .o_rec_inherited   (o_rec_inherited)
   );
 
 `ifndef SYNTHESIS
-  logic [    CLASSES-1:0][ENTRY_CNT_W-1:0] frozen_count_r;
-  logic [ENTRY_CNT_W-1:0]                  sva_left_r;
-  logic [            2:0]                  sva_commands_r;
-
-  always_ff @(posedge i_clk) begin
-    if (freeze) begin
-      frozen_count_r <= i_class_count;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sva_left_r     <= '0;
-      sva_commands_r <= '0;
-    end else begin
-      if (o_walk_valid && i_walk_ready) begin
-        sva_left_r <= frozen_count_r[o_walk_class];
-      end else if (i_wrec_valid && o_wrec_ready) begin
-        sva_left_r <= sva_left_r - 1'b1;
-      end
-      sva_commands_r <= sva_commands_r + 3'(i_cmd_valid && o_cmd_ready) - 3'(o_cmd_done);
-    end
-  end
-
   property p_quiet_in_reset;
     @(posedge i_clk) !i_rst_n |=> !o_cmd_ready && !o_walk_valid && !o_wrec_ready && !o_rec_valid &&
         !o_ck_cmd_valid;
@@ -662,16 +595,6 @@ module psb_seq
   assert property (p_commit_once)
   else $error("psb_seq left a committed dump before SEALED");
 
-  property p_walk_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_walk_valid && !i_walk_ready |=> o_walk_valid &&
-        $stable(
-        o_walk_class
-    );
-  endproperty
-  a_walk_stable :
-  assert property (p_walk_stable)
-  else $error("psb_seq walk request changed while stalled");
-
   property p_ck_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_ck_cmd_valid && !i_ck_cmd_ready |=> o_ck_cmd_valid &&
         $stable(
@@ -681,28 +604,6 @@ module psb_seq
   a_ck_stable :
   assert property (p_ck_stable)
   else $error("psb_seq ckpt command changed while stalled");
-
-  property p_walk_nonempty;
-    @(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> frozen_count_r[o_walk_class] != '0;
-  endproperty
-  a_walk_nonempty :
-  assert property (p_walk_nonempty)
-  else $error("psb_seq walk of an empty class");
-
-  property p_last_matches_count;
-    @(posedge i_clk) disable iff (!i_rst_n) i_wrec_valid && o_wrec_ready |-> sva_left_r != '0 &&
-        (i_wrec.last == (sva_left_r == ENTRY_CNT_W'(1)));
-  endproperty
-  a_last_matches_count :
-  assert property (p_last_matches_count)
-  else $error("psb_seq record count of a class differs from its frozen count");
-
-  property p_last_while_walking;
-    @(posedge i_clk) disable iff (!i_rst_n) rec_last_taken |-> step_r == STEP_WALK_RECORDS;
-  endproperty
-  a_last_while_walking :
-  assert property (p_last_while_walking)
-  else $error("psb_seq last record before its walk request was taken");
 
   property p_timer_counts_down;
     @(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -731,12 +632,34 @@ module psb_seq
   assert property (p_unfence_armed)
   else $error("psb_seq unfence outside ARMED");
 
-  property p_done_answers_command;
-    @(posedge i_clk) disable iff (!i_rst_n) o_cmd_done |-> sva_commands_r != '0;
+  property p_refused_goes_back;
+    @(posedge i_clk) disable iff (!i_rst_n) freeze_refused |=> mode_r == $past(
+        origin_r
+    ) && $past(
+        repeat_r
+    );
   endproperty
-  a_done_answers_command :
-  assert property (p_done_answers_command)
-  else $error("psb_seq command done without a command");
+  a_refused_goes_back :
+  assert property (p_refused_goes_back)
+  else $error("psb_seq repeat dump refused at the freeze did not go back");
+
+  property p_repeat_from_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) mode_r == MODE_SHED && $past(
+        mode_r
+    ) inside {MODE_IDLE, MODE_SEALED} |-> repeat_r && o_events[EV_REPEAT_DUMP];
+  endproperty
+  a_repeat_from_settled :
+  assert property (p_repeat_from_settled)
+  else $error("psb_seq dump started from IDLE or SEALED without the repeat rule");
+
+  property p_flush_held_in_repeat;
+    @(posedge i_clk) disable iff (!i_rst_n) repeat_r && !(mode_r inside {MODE_IDLE, MODE_SEALED,
+        MODE_ARMED, MODE_RESUME}) |-> o_flush_hold;
+  endproperty
+  a_flush_held_in_repeat :
+  assert property (p_flush_held_in_repeat)
+  else $error("psb_seq flush events taken during a repeat dump");
+
 `endif
 
 endmodule

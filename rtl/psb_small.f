@@ -9,6 +9,9 @@ psb_ram_1r1w.sv
 psb_fifo.sv
 psb_pwrmon.sv
 psb_seq_energy.sv
+psb_seq_drain.sv
+psb_seq_chain.sv
+psb_seq_cmd.sv
 psb_seq.sv
 psb_fence.sv
 psb_wcq_walk.sv
@@ -27,6 +30,9 @@ psb_fq.sv
 psb_ckpt_status.sv
 psb_ckpt_journal.sv
 psb_ckpt_seal.sv
+psb_ckpt_chain.sv
+psb_ckpt_fill.sv
+psb_ckpt_job.sv
 psb_ckpt.sv
 psb_bchdec_gf_mul.sv
 psb_bchdec_gf_map.sv

@@ -175,6 +175,15 @@ module psb_top
   logic        [ENTRY_CNT_W-1:0]                  ck_skipped;
   logic        [ENTRY_CNT_W-1:0]                  ck_poisoned;
   logic        [  SEQ_CNT_W-1:0]                  ck_pages;
+  logic                                           ck_refused;
+  logic                                           ck_chain_full;
+  logic        [      GEN_W-1:0]                  ck_dump_generation;
+  logic        [ APB_DATA_W-1:0]                  ck_dump_links;
+  logic                                           rec_inherited;
+  logic                                           inherit_read;
+  logic        [    ENTRY_W-1:0]                  inherit_entry;
+  logic                                           inherited;
+  logic                                           config_write;
 
   // ckpt and fq
   logic                                           job_valid;
@@ -287,12 +296,16 @@ module psb_top
       .o_events       (pwrmon_events)
   );
 
-  psb_seq u_seq (
+  psb_seq #(
+      .ENTRIES(ENTRIES)
+  ) u_seq (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_cfg              (cfg),
       .i_cfg_ok           (cfg_ok),
       .i_pool_ok          (pool_ok),
+      .i_config_write     (config_write),
+      .i_resume_newest    (resume_newest),
       .i_cmd_valid        (cmd_valid),
       .o_cmd_ready        (cmd_ready),
       .i_cmd              (cmd),
@@ -325,15 +338,22 @@ module psb_top
       .o_rec_valid        (rec_valid),
       .i_rec_ready        (rec_ready),
       .o_rec              (rec),
+      .o_rec_inherited    (rec_inherited),
+      .o_inherit_read     (inherit_read),
+      .o_inherit_entry    (inherit_entry),
+      .i_inherited        (inherited),
       .o_ck_cmd_valid     (ck_cmd_valid),
       .i_ck_cmd_ready     (ck_cmd_ready),
       .o_ck_cmd           (ck_cmd),
       .o_ck_repeat        (ck_repeat),
       .i_ck_started       (ck_started),
+      .i_ck_refused       (ck_refused),
       .i_ck_journal_done  (ck_journal_done),
       .i_ck_sealed        (ck_sealed),
       .i_ck_seal_failed   (ck_seal_failed),
       .i_ck_incomplete    (ck_incomplete),
+      .i_ck_chain_full    (ck_chain_full),
+      .i_ck_generation    (ck_dump_generation),
       .i_ck_ent_done_valid(ck_ent_done_valid),
       .i_ck_ent_done_count(ck_ent_done_count),
       .o_resume_start     (resume_start),
@@ -424,6 +444,7 @@ module psb_top
       .i_cmd             (ck_cmd),
       .i_repeat          (ck_repeat),
       .o_started         (ck_started),
+      .o_refused         (ck_refused),
       .o_journal_done    (ck_journal_done),
       .o_sealed          (ck_sealed),
       .o_seal_failed     (ck_seal_failed),
@@ -433,6 +454,10 @@ module psb_top
       .i_rec_valid       (rec_valid),
       .o_rec_ready       (rec_ready),
       .i_rec             (rec),
+      .i_rec_inherited   (rec_inherited),
+      .i_inherit_read    (inherit_read),
+      .i_inherit_entry   (inherit_entry),
+      .o_inherited       (inherited),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
@@ -451,6 +476,9 @@ module psb_top
       .o_skipped         (ck_skipped),
       .o_poisoned        (ck_poisoned),
       .o_pages           (ck_pages),
+      .o_dump_generation (ck_dump_generation),
+      .o_dump_links      (ck_dump_links),
+      .o_chain_full      (ck_chain_full),
       .o_events          (ckpt_events)
   );
 
@@ -660,6 +688,7 @@ module psb_top
       .o_irq              (o_irq),
       .o_cfg              (cfg),
       .o_cfg_ok           (cfg_ok),
+      .o_config_write     (config_write),
       .o_cmd_valid        (cmd_valid),
       .i_cmd_ready        (cmd_ready),
       .o_cmd              (cmd),
@@ -681,6 +710,8 @@ module psb_top
       .i_skipped          (ck_skipped),
       .i_poisoned         (ck_poisoned),
       .i_pages            (ck_pages),
+      .i_dump_generation  (ck_dump_generation),
+      .i_dump_links       (ck_dump_links),
       .i_seal_failed      (ck_seal_failed),
       .i_incomplete       (ck_incomplete),
       .i_resume_busy      (resume_busy),
