@@ -450,7 +450,8 @@ each dump in it describes the whole chain up to that dump:
   events in IDLE may have added journal records).
 * *Links.* The seal lists the chain as up to ``CHAIN_LINKS`` = 4 links, each
   the first sequence number and the generation of one dump. Link 0 starts at
-  0 with the generation of the first dump after ARM. The sealing dump's own
+  0 with the generation of the first dump after ARM, unless a later dump
+  replaces it by the rule below. The sealing dump's own
   link starts at its D. When the previous link has no sequence numbers
   (its first sequence number equals D because its dump issued no data page)
   the new link replaces it, so first sequence numbers strictly increase. A
@@ -658,7 +659,8 @@ Words                             Contents
 ================================= =====================================================
 0                                 [31:0] ``SEAL_MAGIC`` 0x4C414553, [63:32] generation
 1                                 [31:0] N, [32] journal truncated, [33] repeat dump,
-                                  [34] some page not placed, [37:35] link count L,
+                                  [34] some page of the chain not placed (a bit of
+                                  words 1,416 to 1,451 is set), [37:35] link count L,
                                   1 to 4
 2                                 [31:0] journal bytes dumped, [63:32] bitmap bytes
 3                                 [31:0] ``ENTRIES``, [63:32] persisted count
