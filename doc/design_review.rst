@@ -53,8 +53,9 @@ First review
        retargets and the seal. Abandoned pages leave the free count at once.
        A page that cannot be placed skips its entries, truncates the journal
        or ends the dump with seal-failed status.
-     - top minimal-pool runs with failures in JOURNAL and on the seal
-     - pending
+     - top ``min_pool`` (failures in JOURNAL and on the seal, and a pool
+       with no room for the journal)
+     - passes
    * - 4
      - Entry status and the resume page table survive from one dump or
        candidate to the next, so a second seal invents persisted entries.
@@ -86,8 +87,8 @@ First review
      - medium
      - A fault in SEALED or IDLE after an incomplete dump starts a repeat dump
        with the next generation in the space left.
-     - top bounce-then-second-fault test
-     - pending
+     - top ``repeat_dump`` (return in DRAIN, then a second fault in SEALED)
+     - passes
    * - 8
      - A fault during RESUME leaves reads in flight, so a later RESUME takes
        a stale page.
@@ -164,9 +165,11 @@ First review
        entries and data pages that the previous dump holds, dumps only what
        was skipped, and its seal lists up to four links (first sequence
        number, generation), so resume reaches the pages of every link.
-     - top ``repeat_chain``, ``repeat_recharged`` and ``power_cut`` (cuts
-       inside repeat dumps)
-     - pending
+     - top ``repeat_dump``, ``repeat_cut`` (cuts in a repeat dump's data
+       pages, in its tag pages and before its seal), and ``repeat_chain`` and
+       ``repeat_recharged`` over a full cache, which run in ``make top-long``
+       outside ``make test``
+     - passes
    * - 17
      - One page that cannot be placed makes resume reject the whole dump.
      - high
@@ -191,9 +194,9 @@ First review
        stamp of every listed entry before the seal. They are charged in the
        energy reserve and kept room for by the space rule and ARM's pool
        check.
-     - top ``tag_pages``, ``large_tag_pages`` and ``power_cut`` (cuts inside
-       the tag pages)
-     - pending
+     - top ``tag_pages``, ``large_tag_pages`` and ``repeat_cut`` (cut inside
+       the tag pages of a repeat dump)
+     - passes
    * - #
      - Failing case
      - Severity
@@ -211,8 +214,9 @@ First review
        pages are issued only while the bitmap and tag pages keep their room,
        ARM's pool check counts the bitmap and tag pages, and tag pages may
        use the reserve blocks.
-     - top ``repeat_cases`` (repeat on a used-up pool) and ``min_pool``
-     - pending
+     - top ``repeat_cases`` (repeat on a used-up pool) and ``min_pool`` (no
+       room for the journal)
+     - passes
    * - 21
      - Dump G is sealed, the seal of repeat G + 1 is not placed, and a third
        fault starts G + 2, which is cut off. Resume tries G + 2 and G + 1,
@@ -222,7 +226,7 @@ First review
        earlier dump of the chain has a placed seal (``REPEAT_REFUSED``).
      - top ``repeat_cases`` (seal not placed in a repeat, then a third
        fault)
-     - pending
+     - passes
    * - 22
      - The freeze rule (clear the entry status, restart the numbering) reads
        as applying to a repeat dump too, which would drop the inherited
@@ -230,8 +234,8 @@ First review
      - medium
      - The freeze text names the repeat dump's exception, and the mode table
        shows how a repeat dump enters SHED.
-     - top ``repeat_chain``
-     - pending
+     - top ``repeat_chain`` and ``repeat_cases``
+     - passes
    * - 23
      - Power returns in JOURNAL and a fault qualifies in SEAL, or a fault
        stops a RESUME after an incomplete dump. The fault is dropped, power
@@ -242,7 +246,7 @@ First review
        IDLE.
      - top ``repeat_cases`` (fault in SEAL after a return, fault during
        RESUME)
-     - pending
+     - passes
    * - 24
      - After RELEASE firmware erases the chain's blocks and loads a new pool.
        A fault before ARM starts a repeat dump whose seal lists erased pages.
@@ -251,7 +255,7 @@ First review
        pointers ends the chain, and firmware keeps the chain's blocks until
        then.
      - top ``repeat_cases`` (pool write after RELEASE, then a fault)
-     - pending
+     - passes
    * - 25
      - A data page of G that was not placed keeps every later link
        incomplete, so each further fault writes a repeat dump with no data
@@ -260,7 +264,7 @@ First review
      - Only a dump's own skipped entries, truncated journal, own pages not
        placed and failed seal make it incomplete.
      - top ``repeat_cases`` (not-placed page in G, complete G + 1)
-     - pending
+     - passes
    * - 26
      - ARM with a generation at or below one still on flash lets resume pick
        the old chain and return old data.
@@ -269,4 +273,4 @@ First review
        ``DUMP_GENERATION`` and ``RESUME_NEWEST``, the newest generation
        resume's pass 1 saw.
      - top ``repeat_cases`` (ARM with a stale generation after a resume)
-     - pending
+     - passes

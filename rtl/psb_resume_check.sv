@@ -78,7 +78,6 @@ module psb_resume_check
   localparam int ERASED_ZEROS = 16;
   localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
   localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
-  localparam int LINKS_WORD = SEAL_WORD_UNPLACED + SEAL_UNPLACED_WORDS;
   localparam int LINK_IW = $clog2(CHAIN_LINKS);
   localparam int LINK_COUNT_W = LINK_IW + 1;
   localparam int LINK_COUNT_LSB = 35;
@@ -271,8 +270,8 @@ module psb_resume_check
       (32'(crc_word) < CRC_WORDS);
   assign s1_in_unplaced = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_UNPLACED)) &&
       (32'(unplaced_word) < UNPLACED_WORDS);
-  assign link_word = s1_word_r - WORD_W'(LINKS_WORD);
-  assign s1_in_links = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(LINKS_WORD)) &&
+  assign link_word = s1_word_r - WORD_W'(SEAL_WORD_LINKS);
+  assign s1_in_links = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_LINKS)) &&
       (32'(link_word) < CHAIN_LINKS);
   assign s1_link = link_word[LINK_IW-1:0];
   assign s1_link_count = s1_data_r[LINK_COUNT_LSB+:LINK_COUNT_W];

@@ -250,9 +250,12 @@ task automatic load_min_pool();
   cfg.pool_pages = 2 * pages_per_block;
 endtask
 
-// One minimal-pool run, 20 entries: 8 fit next to 2 journal pages, a
-// bitmap page, 2 tag pages and the seal
-task automatic min_pool_run(string label, int journal_fails, int seal_fails, int expect_failed);
+// One minimal-pool run, 20 entries: with 4 pages a block, 8 fit next to 2
+// journal pages, a bitmap page, 2 tag pages and the seal. With 2 pages a
+// block the pool holds only the bitmap, tag and seal pages, so every entry
+// is skipped and no journal page is issued.
+task automatic min_pool_run(string label, int journal_fails, int seal_fails, int expect_failed,
+                            int block_pages = 4, int expect_skipped = 12);
   int used[$];
   model_entry_t entries[$];
   model_dump dump;
@@ -262,8 +265,8 @@ task automatic min_pool_run(string label, int journal_fails, int seal_fails, int
   longint unsigned start;
 
   default_config();
-  cfg.generation  = 30 + journal_fails * 5 + seal_fails;
-  pages_per_block = 4;
+  cfg.generation  = 30 + journal_fails * 5 + seal_fails + (block_pages == 4 ? 0 : 60);
+  pages_per_block = block_pages;
   fail_rules.delete();
   if (journal_fails != 0)
     fail_rules.push_back('{cfg.generation, -1, PT_JOURNAL, journal_fails, FAIL_DAMAGED});
@@ -309,8 +312,13 @@ task automatic min_pool_run(string label, int journal_fails, int seal_fails, int
   // model sees
   if (expect_failed == 0 && journal_fails <= 1) begin
     check_against_model(entries, dump);
-    if (dump.skipped != 12)
-      tb_error($sformatf("%s: the model skips %0d entries, the test meant 12", label, dump.skipped));
+    if (dump.skipped != expect_skipped)
+      tb_error($sformatf("%s: the model skips %0d entries, the test meant %0d", label, dump.skipped,
+                         expect_skipped));
+    read_event_count(EV_JOURNAL_TRUNC, count);
+    if ((count != 0) != dump.journal_truncated)
+      tb_error($sformatf("%s: JOURNAL_TRUNC counted %0d times, the model truncates %0d", label,
+                         count, dump.journal_truncated));
   end
   fail_rules.delete();
 endtask
@@ -321,6 +329,7 @@ task automatic test_min_pool();
   min_pool_run("seal fails every time", 0, 8, 1);
   min_pool_run("journal fails every time", 8, 0, -1);
   min_pool_run("journal and seal fail every time", 8, 8, 1);
+  min_pool_run("no room for the journal", 0, 0, 0, 2, 20);
 endtask
 
 // Directed cases of the dump ordering model, each with the generation

@@ -603,8 +603,28 @@ task automatic test_repeat_cases();
   reads_issued = 0;
   start_resume();
   while (reads_issued < 10) @(posedge clk);
+
+  // The remembered fault starts the repeat dump as if it were qualified
+  // when the mode enters IDLE, so flush events are held from then on only
+  u_host.open = 0;
   u_pmic.power_fail(2'b01);
   wait_event_count(EV_RESUME_STOPPED, 1, 200000, "case 23 RESUME");
+  begin
+    longint unsigned start;
+    bit held;
+    start = cycle;
+    held  = 0;
+    while (!irq) begin
+      @(posedge clk);
+      if (cycle - start > 600000) tb_fail("case 23 RESUME: G + 1 never sealed");
+      if (u_dut.u_top.mode != MODE_IDLE && u_dut.u_top.mode != MODE_RESUME) held = 1;
+      if (held && fl_ready) begin
+        tb_error($sformatf("case 23 RESUME: flush ready high in mode %0d of the repeat dump",
+                           u_dut.u_top.mode));
+        break;
+      end
+    end
+  end
   wait_sealed(600000, 0, "case 23 RESUME G + 1");
   second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
   check_chain_dump(second, "case 23 RESUME G + 1");

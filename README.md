@@ -63,14 +63,16 @@ installs galois.
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys elaboration checks on both builds
 make test      # unit and top-level tests
+make top-long  # repeat-dump chains over a full cache (outside CI)
 make model     # Murphi models (outside CI)
 make formal    # SymbiYosys proofs at small sizes (outside CI)
 make mutants   # mutation rows of the units listed in MUTANT_UNITS
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
-(`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
-formal` and `make mutants-all` run outside it because of their run time.
+(`measure-dump`), the power-cut trials (`power-cut`), the chains over a full
+cache (`top-long`), `make model`, `make formal` and `make mutants-all` run
+outside it because of their run time.
 
 ## Measured results
 
@@ -82,14 +84,14 @@ fixed seeds that target uses.
 | Fault qualification latency | programmed window W plus at most 4 cycles | W + 2 after the first synchronizer flop, W = 1, 2, 5, 32, 200 | `top-fence_latency` |
 | Fence after the qualified fault | within 8 cycles | admission ready low from the cycle after the fault pulse | `top-fence_latency` |
 | Glitch trains shorter than the window | no false trigger | 300 glitches each at W = 2, 8, 32 ignored, W + 4.5 qualified | `top-glitch` |
-| Energy rule, constant estimate | exactly floor((E - R) / e) entries dumped | 39 of 100, as the model predicts | `top-energy` |
+| Energy rule, constant estimate | exactly floor((E - R) / e) entries dumped | 31 of 100, as the model predicts | `top-energy` |
 | Encoder lane page | 2,132 beats back to back | 2,132 cycles a page | `test-bchenc` |
 | Decoder throughput | one chunk per 264 cycles | 264.0 cycles a chunk | `test-bchdec` |
 | Decoder, GF(2^6) t = 2 | every pattern of weight 0 to 2 matches galois | 33,088 codewords, all match | `test-bchdec-gf6` |
 | Decoder accuracy at p = 1.3e-3 | failures inside the 95% binomial interval [88, 127] | 113 of 2,000, no wrong data past BCH and CRC | `test-bch-accuracy` |
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
-| Small dump, 40 entries (14 pages) | none | sealed 37,802 cycles after the line dropped | `top-smoke_dump` |
-| Large build, 375 entries, two lanes | completes | sealed 132,732 cycles after the line dropped | `top-large_dump` |
+| Small dump, 40 entries (16 pages) | none | sealed 42,510 cycles after the line dropped | `top-smoke_dump` |
+| Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600 | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
 | Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 24 of 24 points agreed in a partial run, the full 2,000 were not run | `power-cut` (outside `make test`) |
@@ -104,7 +106,6 @@ target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 | Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
 | Capacitor health test | not built, `o_cap_load` stays low |
-| Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
-| Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
+| Chain tests over a full cache outside CI | `top-repeat_chain` and `top-repeat_recharged` each run about 3.6 million cycles, most of them in the resume of over 500 pages, and took 1,392 s and 1,427 s on a shared machine, so they run in `make top-long` and not in `make test` |
 | Coverage, synthesis and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI |
 | `psb_fq_place.sv` is about 730 lines | above the 600-line split guideline; the completion engine belongs in its own module |
