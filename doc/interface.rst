@@ -221,9 +221,9 @@ aborted       see below                                        none             
 ============= ================================================ ======================== ================
 
 The events pulse in the result cycle, and ``HEALTH_CAP`` shows the new value
-from the next cycle. ``HEALTH_ALARM`` is an interrupt source. So
-``EVENT_COUNT21`` and ``EVENT_COUNT22`` count the tests that ran to the end,
-and an aborted test is counted as neither.
+from the next cycle. Firmware can enable ``HEALTH_ALARM`` as an interrupt
+to hear about an ageing bank. ``EVENT_COUNT21`` and ``EVENT_COUNT22`` count
+the tests that ran to the end, and an aborted test is counted as neither.
 
 To check the result, a testbench models the bank as a capacitance C in the
 same units: each cycle in which ``o_cap_load`` is high lowers the bank by
@@ -252,15 +252,17 @@ The test is *allowed* in a cycle when all of these hold:
 
 * the mode is IDLE or ARMED,
 * power is qualified good (``PWR_OK``) and no fault is being qualified,
-* five samples have arrived since reset, and ``STALE`` is low.
+* the filter has been loaded (from the fourth cycle after the fifth sample
+  since reset), and ``STALE`` is low.
 
 A test starts after ``HEALTH_INTERVAL`` consecutive cycles in which it was
 allowed and no test was running, so S is the cycle after the last of them.
 The count restarts when a cycle is not allowed and when a test starts, so
 the next test starts ``HEALTH_INTERVAL`` cycles after the result cycle. A
-``HEALTH_INTERVAL`` of zero starts no test, and a test already running
-finishes. A new interval applies to the count already reached, and a count
-already at or past it starts a test in the next cycle.
+``HEALTH_INTERVAL`` of zero starts no test and holds the count at its start,
+and a test already running finishes. A new nonzero interval applies to the
+count already reached, and a count already at or past it starts a test in
+the next cycle.
 
 From FENCE to SEALED the bank's charge belongs to the dump, so no test runs.
 RESUME is the one firmware command that runs for long, and it is left out

@@ -118,8 +118,8 @@ Offset   Name                      Access Reset      Contents
 0x024    ``VFILT``                 RO     0x00000000 [11:0] filtered hold-up voltage code
 0x028    ``ENERGY``                RO     0x00000000 [31:0] energy estimate
 0x02C    ``TAGS_IN_FLIGHT``        RO     0x00000000 [10:0] write tags in flight, 0 to 1,024
-0x030    ``HEALTH_CAP``            RO     0x00000000 [15:0] capacitance of the last health
-                                                     test, [31] valid
+0x030    ``HEALTH_CAP``            RO     0x00000000 [15:0] capacitance of the last kept
+                                                     health test, [31] valid
 0x040    ``CLASS_COUNT0``          RO     0x00000000 [13:0] listed entries of class 0
 0x044    ``CLASS_COUNT1``          RO     0x00000000 [13:0] class 1
 0x048    ``CLASS_COUNT2``          RO     0x00000000 [13:0] class 2
@@ -152,7 +152,8 @@ Offset   Name                      Access Reset      Contents
 
 Apart from ``HEALTH_CAP``, these registers show the live value from the unit
 that drives them, as sampled in the setup cycle. ``HEALTH_CAP`` is captured when a
-health test ends and keeps its value until the next one ends.
+health test keeps its result (``HEALTH_DONE``) and holds its value through
+discarded and aborted tests.
 
 ===== ================ ==================================================================
 Bits  Field            ``STATUS`` contents

@@ -6,6 +6,8 @@ psb_sync.sv
 psb_ram_sp.sv
 psb_ram_1r1w.sv
 psb_fifo.sv
+psb_pwrmon_div.sv
+psb_pwrmon_health.sv
 psb_pwrmon.sv
 psb_seq_energy.sv
 psb_seq.sv

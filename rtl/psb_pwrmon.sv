@@ -2,14 +2,15 @@
 // return on run lengths of W+1 equal samples, so a glitch shorter than the
 // window never counts. Voltage samples go through a median of five and an IIR
 // filter, and the filtered voltage feeds a pipelined energy estimate
-// C * (y^2 - Vdrop^2) >> 8. The capacitor health test is not built yet.
+// C * (y^2 - Vdrop^2) >> 8. The capacitor health test runs beside them on
+// the median output.
 module psb_pwrmon
   import psb_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // only the power monitor fields are read until the health test exists
+    // only the power monitor fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,10 +19,7 @@ module psb_pwrmon
     input logic                i_vs_valid,
     input logic [        11:0] i_vs_data,
 
-    // health test not built, the enable is ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic i_health_enable,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_cap_load,
 
     output logic              o_fault,
@@ -338,11 +336,30 @@ module psb_pwrmon
   // Capacitor health test
   // -------------------------------------------------------------------------
 
-  // Not built yet. The ports stay so the registers and the top are final.
-  assign o_cap_load    = 1'b0;
-  assign o_health_busy = 1'b0;
-  assign o_health_done = 1'b0;
-  assign o_health_cap  = '0;
+  logic [EVENTS-1:0] health_events;
+
+  psb_pwrmon_health u_health (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_interval  (i_cfg.health_interval),
+      .i_pulse     (i_cfg.health_pulse),
+      .i_settle    (i_cfg.health_settle),
+      .i_current   (i_cfg.health_current),
+      .i_cap_min   (i_cfg.cap_min),
+      .i_cap_max   (i_cfg.cap_max),
+      .i_cap_alarm (i_cfg.cap_alarm),
+      .i_enable    (i_health_enable),
+      .i_pwr_good  (pwr_state_r == PWR_GOOD),
+      .i_fault_next(fault_nxt),
+      .i_loaded    (loaded_r),
+      .i_stale     (stale_r),
+      .i_median    (median_r),
+      .o_cap_load  (o_cap_load),
+      .o_busy      (o_health_busy),
+      .o_done      (o_health_done),
+      .o_cap       (o_health_cap),
+      .o_events    (health_events)
+  );
 
   // -------------------------------------------------------------------------
   // Events
@@ -362,7 +379,7 @@ module psb_pwrmon
     end
   end
 
-  assign o_events = events_r;
+  assign o_events = events_r | health_events;
 
 `ifndef SYNTHESIS
   property p_fault_needs_good;
@@ -404,12 +421,28 @@ module psb_pwrmon
   assert property (p_zero_below_dropout)
   else $error("psb_pwrmon headroom nonzero at or below dropout");
 
-  property p_health_idle;
-    @(posedge i_clk) !o_cap_load && !o_health_busy && !o_health_done;
+  property p_load_needs_good;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cap_load |-> o_pwr_ok && !o_fault;
   endproperty
-  a_health_idle :
-  assert property (p_health_idle)
-  else $error("psb_pwrmon health test outputs active");
+  a_load_needs_good :
+  assert property (p_load_needs_good)
+  else $error("psb_pwrmon test load on without power good");
+
+  property p_load_needs_enable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cap_load |-> $past(
+        i_health_enable
+    );
+  endproperty
+  a_load_needs_enable :
+  assert property (p_load_needs_enable)
+  else $error("psb_pwrmon test load on in a mode that does not allow the test");
+
+  property p_load_drops_after_disable;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_health_enable |=> !o_cap_load && !o_health_busy;
+  endproperty
+  a_load_drops_after_disable :
+  assert property (p_load_drops_after_disable)
+  else $error("psb_pwrmon test still running the cycle after the mode left IDLE and ARMED");
 `endif
 
 endmodule
