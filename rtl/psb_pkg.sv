@@ -272,9 +272,21 @@ package psb_pkg;
     EV_HEALTH_ALARM = 23,
     EV_REPEAT_DUMP = 24,
     EV_JOURNAL_TRUNC = 25,
-    EV_PAGE_UNPLACED = 26
+    EV_PAGE_UNPLACED = 26,
+    EV_REPEAT_REFUSED = 27
   } event_e;
   localparam int EVENTS = 32;
+  localparam int LISTED_EVENTS = EV_REPEAT_REFUSED + 1;
+  localparam int EVENT_CODE_W = 5;
+  localparam int LOG_TIME_W = 32;
+
+  // Event log entry, as firmware pops it
+  typedef struct packed {
+    logic [EVENT_CODE_W-1:0] code;
+    mode_e                   mode;
+    logic [LOG_TIME_W-1:0]   stamp;
+    logic [APB_DATA_W-1:0]   arg;
+  } log_entry_t;
 
   // Configuration held by regs, read by every unit
   typedef struct packed {

@@ -62,6 +62,20 @@ module psb_regs
     input logic  [  SEQ_CNT_W-1:0]                  i_resume_pages,
     input logic  [            7:0][           15:0] i_resume_counters,
 
+    // event log arguments
+    input logic [SHED_DOMAINS-1:0] i_shed_req,
+    input logic [SHED_DOMAINS-1:0] i_shed_ack,
+    input logic                    i_rec_valid,
+    input logic [     ENTRY_W-1:0] i_rec_entry,
+    input logic [     CLASS_W-1:0] i_rec_class,
+    input logic                    i_rec_dump,
+    input logic                    i_axi_rvalid,
+    input logic                    i_axi_rlast,
+    input logic [    AXI_ID_W-1:0] i_axi_rid,
+    input logic                    i_done_take,
+    input logic                    i_done_placed,
+    input logic [       SEQ_W-1:0] i_done_seq,
+
     // pool window, fq
     output logic                  o_pool_win_valid,
     input  logic                  i_pool_win_ready,
@@ -200,6 +214,9 @@ module psb_regs
   logic        [ APB_DATA_W-1:0] cfg_rdata;
   logic                          event_hit;
   logic        [ APB_DATA_W-1:0] event_rdata;
+  logic                          log_hit;
+  logic                          log_writable;
+  logic        [ APB_DATA_W-1:0] log_rdata;
 
   // setup cycle decode
   assign request = i_psel && (apb_state_r == APB_IDLE);
@@ -310,9 +327,67 @@ module psb_regs
       .o_irq   (o_irq)
   );
 
-  // the three decoders never claim the same offset
-  assign control_hit = status_hit || cfg_hit || event_hit || (offset == OFS_CMD);
-  assign control_rdata = status_rdata | cfg_rdata | event_rdata |
+  // event log arguments
+  logic [SHED_DOMAINS-1:0] shed_missing;
+  logic [AXI_ID_W-1:0] burst_id_r;
+  logic [SEQ_W-1:0] done_seq_r;
+  logic [SEQ_W-1:0] unplaced_seq_r;
+  logic [LISTED_EVENTS-1:0][APB_DATA_W-1:0] log_args;
+
+  assign shed_missing = i_shed_req & ~i_shed_ack;
+
+  // Arguments are sampled in the pulse cycle. The DRAM error pulses the
+  // cycle after the last beat of its burst and a page not placed two cycles
+  // after its completion, so those two come from short delay lines checked
+  // by the assertions below.
+  always_comb begin
+    log_args                     = '0;
+    log_args[EV_FAULT]           = i_energy;
+    log_args[EV_RETURN]          = i_energy;
+    log_args[EV_BOUNCE]          = i_energy;
+    log_args[EV_STALE]           = APB_DATA_W'(i_vfilt);
+    log_args[EV_SHED_TIMEOUT]    = APB_DATA_W'(shed_missing);
+    log_args[EV_CLASS_CUT]       = {14'd0, i_rec_class, 3'd0, i_rec_entry};
+    log_args[EV_DRAIN_TIMEOUT]   = APB_DATA_W'(i_pages);
+    log_args[EV_JOURNAL_TIMEOUT] = APB_DATA_W'(i_pages);
+    log_args[EV_SEAL_TIMEOUT]    = APB_DATA_W'(i_pages);
+    log_args[EV_SEALED]          = APB_DATA_W'(i_pages);
+    log_args[EV_SEAL_FAIL]       = APB_DATA_W'(i_pages);
+    log_args[EV_DRAM_ERROR]      = APB_DATA_W'(burst_id_r);
+    log_args[EV_POOL_EXHAUSTED]  = APB_DATA_W'(i_pages);
+    log_args[EV_CMD_REFUSED]     = {26'd0, cmd_r, 1'b0, i_cmd_status};
+    log_args[EV_RESUME_DONE]     = APB_DATA_W'(i_resume_status[7:0]);
+    log_args[EV_RESUME_STOPPED]  = APB_DATA_W'(i_resume_status[7:0]);
+    log_args[EV_HEALTH_DONE]     = APB_DATA_W'(i_health_done ? i_health_cap : health_cap_r);
+    log_args[EV_HEALTH_ALARM]    = APB_DATA_W'(i_health_done ? i_health_cap : health_cap_r);
+    log_args[EV_REPEAT_DUMP]     = APB_DATA_W'(i_pages);
+    log_args[EV_JOURNAL_TRUNC]   = APB_DATA_W'(i_pages);
+    log_args[EV_PAGE_UNPLACED]   = APB_DATA_W'(unplaced_seq_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    burst_id_r     <= i_axi_rid;
+    done_seq_r     <= i_done_seq;
+    unplaced_seq_r <= done_seq_r;
+  end
+
+  psb_regs_log u_log (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_events  (i_events),
+      .i_mode    (i_mode),
+      .i_args    (log_args),
+      .i_read    (request && !i_pwrite && control_access),
+      .i_write   (control_write),
+      .i_offset  (offset),
+      .o_hit     (log_hit),
+      .o_writable(log_writable),
+      .o_rdata   (log_rdata)
+  );
+
+  // the four decoders never claim the same offset
+  assign control_hit = status_hit || cfg_hit || event_hit || log_hit || (offset == OFS_CMD);
+  assign control_rdata = status_rdata | cfg_rdata | event_rdata | log_rdata |
       ((offset == OFS_CMD) ? APB_DATA_W'(cmd_r) : '0);
   always_comb begin
     if (!i_pwrite) begin
@@ -320,7 +395,7 @@ module psb_regs
     end else if (offset == OFS_CMD) begin
       control_refused = cmd_refused;
     end else begin
-      control_refused = !(cfg_hit || event_hit) || cfg_refused;
+      control_refused = !(cfg_hit || event_hit || log_writable) || cfg_refused;
     end
   end
 
@@ -529,12 +604,46 @@ module psb_regs
 
   property p_decoders_disjoint;
     @(posedge i_clk) disable iff (!i_rst_n) request |-> $onehot0(
-        {status_hit, cfg_hit, event_hit, offset == OFS_CMD}
+        {status_hit, cfg_hit, event_hit, log_hit, offset == OFS_CMD}
     );
   endproperty
   a_decoders_disjoint :
   assert property (p_decoders_disjoint)
   else $error("psb_regs two register decoders claim one offset");
+
+  // the argument sources line up with their pulses
+  property p_cut_record;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_CLASS_CUT] |-> i_rec_valid && !i_rec_dump;
+  endproperty
+  a_cut_record :
+  assert property (p_cut_record)
+  else $error("psb_regs class cut without the cut record on the seq output");
+
+  property p_dram_error_burst;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_DRAM_ERROR] |-> $past(
+        i_axi_rvalid && i_axi_rlast
+    );
+  endproperty
+  a_dram_error_burst :
+  assert property (p_dram_error_burst)
+  else $error("psb_regs DRAM error not one cycle after a last beat");
+
+  property p_unplaced_page;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_PAGE_UNPLACED] |-> $past(
+        i_done_take && !i_done_placed, 2
+    );
+  endproperty
+  a_unplaced_page :
+  assert property (p_unplaced_page)
+  else $error("psb_regs page not placed without its completion two cycles before");
+
+  property p_refused_answer;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_CMD_REFUSED] |-> i_cmd_done &&
+        (i_cmd_status != CMD_OK);
+  endproperty
+  a_refused_answer :
+  assert property (p_refused_answer)
+  else $error("psb_regs refused command without its answer");
 `endif
 
 endmodule

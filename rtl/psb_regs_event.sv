@@ -20,9 +20,8 @@ module psb_regs_event
   localparam int EVENT_W = $clog2(EVENTS);
   localparam int COUNT_W = 16;
 
-  localparam logic [EVENTS-1:0] IRQ_SOURCES = (EVENTS'(1) << EV_SEALED) |
-      (EVENTS'(1) << EV_SEAL_FAIL) | (EVENTS'(1) << EV_CMD_REFUSED) |
-      (EVENTS'(1) << EV_RESUME_DONE) | (EVENTS'(1) << EV_HEALTH_ALARM);
+  // every listed event is an interrupt source
+  localparam logic [EVENTS-1:0] IRQ_SOURCES = EVENTS'((64'(1) << LISTED_EVENTS) - 1);
 
   logic [EVENTS-1:0] event_status_r;
   logic [EVENTS-1:0] event_status_nxt;

@@ -40,6 +40,7 @@ psb_resume_table.sv
 psb_resume.sv
 psb_regs_cfg.sv
 psb_regs_event.sv
+psb_regs_log.sv
 psb_regs.sv
 psb_top.sv
 psb_top_small.sv
