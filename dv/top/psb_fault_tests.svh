@@ -81,7 +81,7 @@ task automatic test_regs_cases();
   u_apb.expect_error(1, REG_FAULT_WINDOW, 7, 4'h3);
   u_apb.expect_read(REG_FAULT_WINDOW, 32);
   u_apb.expect_error(0, 16'h1000);
-  u_apb.expect_error(0, 16'h0C0);
+  u_apb.expect_error(0, 16'h0CC);
   u_apb.expect_error(1, REG_CMD, 3);
   u_apb.expect_read(REG_CMD_STATUS, 0);
 
@@ -99,7 +99,7 @@ task automatic test_regs_cases();
   u_apb.expect_read(REG_EVENT_COUNT0 + 16'(4 * EV_CMD_REFUSED), 0);
   if (irq) tb_error("interrupt raised with IRQ_ENABLE zero");
   u_apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h008C_0C00);
+  u_apb.expect_read(REG_IRQ_ENABLE, 32'h0FFF_FFFF);
   wait_cycles(3);
   if (!irq) tb_error("interrupt low with CMD_REFUSED pending and enabled");
   u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF & ~(32'h1 << EV_CMD_REFUSED));
