@@ -917,4 +917,6 @@ package psb_model_pkg;
   endclass
 
 
+  `include "psb_model_events.svh"
+
 endpackage

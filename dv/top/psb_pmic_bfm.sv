@@ -1,4 +1,4 @@
-// PMIC model: asynchronous power-good lines and the hold-up voltage sample stream
+// PMIC model: asynchronous power-good lines, the hold-up bank and its voltage sample stream
 module psb_pmic_bfm
   import psb_pkg::*;
   import psb_tb_pkg::*;
@@ -7,6 +7,7 @@ module psb_pmic_bfm
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_cap_load,
     output logic [PG_LINES-1:0] o_pwr_good,
     output logic                o_vs_valid,
     output logic [        11:0] o_vs_data
@@ -22,6 +23,24 @@ module psb_pmic_bfm
   int vs_gap;
   int vs_count;
   longint unsigned vs_samples;
+
+  // Hold-up bank under the test load. Each cycle with i_cap_load high takes
+  // bank_current / bank_cap codes off the bank, and the charger stays off
+  // until bank_hold cycles after the load drops, then restores bank_charge
+  // codes a cycle. A capacitance of zero leaves the stream a plain level.
+  real bank_cap;
+  int bank_current = 256;
+  int bank_hold = 64;
+  real bank_charge = 1.0;
+  real bank_drop;
+  int bank_idle;
+  longint unsigned load_cycles;
+
+  // Sample disturbances: uniform noise of +-bank_noise codes, and single
+  // samples pushed glitch_size codes off in glitch_pct percent of samples
+  int bank_noise;
+  int glitch_pct;
+  int glitch_size = 400;
 
   // First rising edge at which the synchronizer sees the last line change
   longint unsigned last_t0;
@@ -91,7 +110,52 @@ module psb_pmic_bfm
     vs_gap = cycles;
   endtask
 
+  task automatic bank(real capacitance, int current, int hold, real charge = 1.0);
+    bank_cap     = capacitance;
+    bank_current = current;
+    bank_hold    = hold;
+    bank_charge  = charge;
+    bank_drop    = 0;
+    bank_idle    = 0;
+  endtask
+
+  task automatic disturb(int noise, int pct = 0, int size = 400);
+    bank_noise  = noise;
+    glitch_pct  = pct;
+    glitch_size = size;
+  endtask
+
+  // Bank droop of the cycle that this edge ends, ahead of the sample taken
+  // at the same edge
+  function automatic void bank_step();
+    if (i_cap_load) load_cycles++;
+    if (bank_cap <= 0) return;
+    if (i_cap_load) begin
+      bank_drop = bank_drop + bank_current / bank_cap;
+      bank_idle = 0;
+    end else if (bank_drop > 0) begin
+      if (bank_idle >= bank_hold) begin
+        bank_drop = bank_drop - bank_charge;
+        if (bank_drop < 0) bank_drop = 0;
+      end else begin
+        bank_idle++;
+      end
+    end
+  endfunction
+
+  function automatic int sample_code();
+    int code;
+    code = $floor(real'(vs_level) - bank_drop);
+    if (bank_noise > 0) code += int'($urandom_range(2 * bank_noise, 0)) - bank_noise;
+    if (glitch_pct > 0 && $urandom_range(99, 0) < glitch_pct)
+      code += $urandom_range(1, 0) ? glitch_size : -glitch_size;
+    if (code < 0) code = 0;
+    if (code > 4095) code = 4095;
+    return code;
+  endfunction
+
   always @(posedge i_clk) begin
+    bank_step();
     o_vs_valid <= 0;
     if (vs_enable) begin
       if (vs_gap > 0) begin
@@ -99,7 +163,7 @@ module psb_pmic_bfm
       end else if (++vs_count >= vs_period) begin
         vs_count = 0;
         o_vs_valid <= 1;
-        o_vs_data  <= 12'(vs_level);
+        o_vs_data  <= 12'(sample_code());
         vs_samples++;
         vs_level = vs_level + vs_slope;
         if (vs_level < vs_floor) vs_level = vs_floor;

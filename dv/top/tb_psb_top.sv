@@ -189,6 +189,7 @@ module tb_psb_top;
   ) u_pmic (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cap_load(cap_load),
       .o_pwr_good(pwr_good),
       .o_vs_valid(vs_valid),
       .o_vs_data(vs_data)
@@ -564,10 +565,6 @@ module tb_psb_top;
       !pready)
   else tb_fail("a valid or ready output is high during reset");
 
-  a_cap_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !cap_load)
-  else tb_fail("o_cap_load raised, the health test is not specified yet");
-
   // Watchdog
   longint unsigned timeout = 2_000_000;
   always @(posedge clk)
@@ -577,6 +574,7 @@ module tb_psb_top;
   `include "psb_top_tests.svh"
   `include "psb_resume_tests.svh"
   `include "psb_fault_tests.svh"
+  `include "psb_health_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -605,7 +603,13 @@ module tb_psb_top;
       "min_pool",
       "order_cases",
       "power_cut",
-      "measure_dump"
+      "measure_dump",
+      "health",
+      "health_fault",
+      "health_reset",
+      "log_dump",
+      "log_cases",
+      "log_irq"
   };
 
   function automatic void finish_test();
@@ -664,5 +668,11 @@ module tb_psb_top;
   `PSB_TEST(order_cases)
   `PSB_TEST(power_cut)
   `PSB_TEST(measure_dump)
+  `PSB_TEST(health)
+  `PSB_TEST(health_fault)
+  `PSB_TEST(health_reset)
+  `PSB_TEST(log_dump)
+  `PSB_TEST(log_cases)
+  `PSB_TEST(log_irq)
 
 endmodule

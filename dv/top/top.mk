@@ -3,13 +3,14 @@
 TOP_BUILD := $(BUILD)/top
 TOP_PKGS := $(RTL)/psb_pkg.sv $(RTL)/psb_gf_pkg.sv $(wildcard $(RTL)/psb_crc_pkg.sv)
 TOP_MODEL := dv/model/psb_model_pkg.sv
+TOP_MODEL_INC := dv/model/psb_model_events.svh
 TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm_bfm.sv \
 	dv/top/psb_dram_bfm.sv dv/top/psb_flash_bfm.sv dv/top/psb_host_bfm.sv dv/top/psb_apb_bfm.sv \
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
-	dv/top/psb_fault_tests.svh dv/top/top.mk $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
+	dv/top/psb_fault_tests.svh dv/top/psb_health_tests.svh $(TOP_MODEL_INC) dv/top/top.mk $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	--timescale 1ns/1ps -Idv/top -y $(RTL)
+	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
 
 # The file list when it exists (its paths are relative to $(RTL)/), otherwise
@@ -32,7 +33,7 @@ $(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/top/gen_model_vectors.py $@.tmp && mv $@.tmp $@
 
-$(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) dv/top/tb_psb_model.sv $(TOP_PKGS) dv/top/top.mk
+$(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) $(TOP_MODEL_INC) dv/top/tb_psb_model.sv $(TOP_PKGS) dv/top/top.mk
 	@mkdir -p $(@D)
 	$(TOP_VERILATOR) --top-module tb_psb_model --Mdir $(@D) $(TOP_PKGS) $(TOP_MODEL) \
 		dv/top/tb_psb_model.sv > $(TOP_BUILD)/model.build.log 2>&1 \
@@ -160,3 +161,26 @@ power-cut: $(TOP_BUILD)/small/Vtb_psb_top
 
 measure-dump: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,measure_dump,large,33,+timeout=12000000)
+
+# Capacitor health test and event log
+TOP_HEALTH_TESTS := health health_fault health_reset log_dump log_cases log_irq
+TOP_TESTS += $(addprefix top-,$(TOP_HEALTH_TESTS))
+.PHONY: $(addprefix top-,$(TOP_HEALTH_TESTS))
+
+top-health: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,health,small,61,+timeout=600000)
+
+top-health_fault: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,health_fault,small,62,+timeout=1000000)
+
+top-health_reset: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,health_reset,small,63,+timeout=200000)
+
+top-log_dump: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,log_dump,small,64,+timeout=2000000)
+
+top-log_cases: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,log_cases,small,65,+timeout=300000)
+
+top-log_irq: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,log_irq,small,66,+timeout=2000000)
