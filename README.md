@@ -38,6 +38,8 @@ manifest.
 | Odd syndromes, inversionless Berlekamp-Massey, 32-parallel Chien search, three chunk buffers | `psb_bchdec` |
 | Two-pass resume scan with seal copies, fallback and manifest | `psb_resume` |
 | APB4 registers with range checks, pool and scan windows, events and interrupts | `psb_regs` |
+| Capacitor health test: load pulse on `o_cap_load`, readings from the median filter, restoring divider, discard and alarm rules | `psb_pwrmon_health` |
+| Event log of 64 entries with mode, timestamp and argument, counted drops, an interrupt from every listed event | `psb_regs_log` |
 
 The specification is `doc/interface.rst` with `doc/registers.rst`. The
 review cases and their tests are in `doc/design_review.rst`. The firmware
@@ -90,6 +92,8 @@ fixed seeds that target uses.
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
 | Small dump, 40 entries (14 pages) | none | sealed 37,802 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 132,732 cycles after the line dropped | `top-large_dump` |
+| Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
+| Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600 | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
 | Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 24 of 24 points agreed in a partial run, the full 2,000 were not run | `power-cut` (outside `make test`) |
@@ -103,7 +107,7 @@ target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 |---|---|
 | Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
-| Capacitor health test | not built, `o_cap_load` stays low |
+| Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
 | Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
 | Coverage, synthesis and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI |
