@@ -309,15 +309,14 @@ task automatic test_health_fault();
   write_config();
   load_pool();
   u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  health_config(256, 64, 256);
+  u_apb.write(REG_HEALTH_INTERVAL, 500);
   wait_sweep();
   arm();
   write_entries(30, -1, used);
   u_host.wait_idle();
   u_host.listed(entries);
   for (int tag = 0; tag < 200; tag++) u_host.admit(TAGS - 1 - tag, 2 * tag);
-
-  health_config(256, 64, 256);
-  u_apb.write(REG_HEALTH_INTERVAL, 500);
   wait_load_rise(load_starts, 20000);
   wait_cycles(100);
   u_pmic.power_fail(2'b01, 0.4);
@@ -773,7 +772,7 @@ task automatic test_log_irq();
   u_host.wait_idle();
   base = cfg.cache_base + 40'(used[3]) * SLOT_BYTES + 40'h100;
   dram_errors.push_back('{base, base});
-  u_pm.allowed = 0;
+  u_pm.set_all(-1);
   u_host.quiesce_delay = 100000;
   enable_only(EV_FAULT);
   u_pmic.power_fail(2'b01);
@@ -793,6 +792,8 @@ task automatic test_log_irq();
   u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
   // the bounce pulses with the return, so a second return provokes it
+  u_pm.set_all(10);
+  u_host.quiesce_delay = 30;
   release_block();
   u_host.open = 0;
   u_pmic.power_fail(2'b01);
