@@ -23,6 +23,7 @@ all: lint elab test
 -include $(wildcard dv/*/*.mk)
 -include $(wildcard model/*.mk)
 -include $(wildcard formal/*.mk)
+-include $(wildcard syn/*.mk)
 
 # lint: Verilator -Wall and slang on each shipped build
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

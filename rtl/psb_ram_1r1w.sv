@@ -13,22 +13,148 @@ module psb_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // The ASAP7 synthesis run defines PSB_FAKERAM. An array above the flow's
+  // memory limit is then built from fakeregfile macros, everything else
+  // stays in flops.
+`ifdef PSB_FAKERAM
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+
+  // macro shapes
+  localparam int KINDS = 2;
+  localparam int KIND_128X64 = 0;
+  localparam int KIND_64X64 = 1;
+
+  // A macro is charged its bits plus a fixed periphery, so the choice
+  // leans towards few large macros over many small exact ones.
+  localparam int MACRO_OVERHEAD_BITS = 8192;
+  localparam int MACRO_WIDTH = 64;
+
+  function automatic int macro_depth(int kind);
+    case (kind)
+      KIND_128X64: return 128;
+      default:     return 64;
+    endcase
+  endfunction
+
+  function automatic int tile_cost(int kind);
+    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
+    int cols = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    return rows * cols * (macro_depth(kind) * MACRO_WIDTH + MACRO_OVERHEAD_BITS);
+  endfunction
+
+  function automatic int cheapest_kind();
+    int best = 0;
+    for (int kind = 1; kind < KINDS; kind++) begin
+      if (tile_cost(kind) < tile_cost(best)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
   // Behavioural model of the PDK register file. A read of the address being
   // written in the same cycle returns the old contents; the owners never rely
   // on that case.
   logic [WIDTH-1:0] mem[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem[i_waddr] <= i_wdata;
+  if (!USE_MACRO) begin : g_flops
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem[i_waddr] <= i_wdata;
+      end
+      if (i_re) begin
+        rdata_r <= mem[i_raddr];
+      end
     end
-    if (i_re) begin
-      rdata_r <= mem[i_raddr];
-    end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end else begin : g_macro
+`ifdef PSB_FAKERAM
+    // tile geometry
+    localparam int KIND = cheapest_kind();
+    localparam int MACRO_DEPTH = macro_depth(KIND);
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int TILE_ADDR_W = MACRO_ADDR_W + ROW_W;
+    localparam int LINE_W = COLS * MACRO_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] waddr;
+    logic [TILE_ADDR_W-1:0] raddr;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [LINE_W-1:0] wdata;
+    logic [LINE_W-1:0] line[ROWS];
+    logic read_r;
+    logic [ROW_W-1:0] row_r;
+    logic [WIDTH-1:0] fresh;
+    logic [WIDTH-1:0] hold_r;
+
+    // address decode
+    assign waddr     = TILE_ADDR_W'(i_waddr);
+    assign raddr     = TILE_ADDR_W'(i_raddr);
+    assign write_row = waddr[TILE_ADDR_W-1:MACRO_ADDR_W];
+    assign read_row  = raddr[TILE_ADDR_W-1:MACRO_ADDR_W];
+    assign wdata     = LINE_W'(i_wdata);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic write;
+      logic read;
+      assign write = i_we && (write_row == ROW_W'(r));
+      assign read  = i_re && (read_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == KIND_128X64) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (i_clk),
+              .wen_in   (write),
+              .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in (wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (i_clk),
+              .ren_in   (read),
+              .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(line[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == KIND_64X64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (i_clk),
+              .wen_in   (write),
+              .waddr_in (waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in (wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .rclk     (i_clk),
+              .ren_in   (read),
+              .raddr_in (raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(line[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    // The macro output is only defined in the cycle after a read, while the
+    // flop model holds its last read word. We keep a copy of that word so
+    // owners see the same thing in both builds.
+    always_ff @(posedge i_clk) begin
+      read_r <= i_re;
+      if (i_re) begin
+        row_r <= read_row;
+      end
+      if (read_r) begin
+        hold_r <= fresh;
+      end
+    end
+
+    assign fresh   = line[row_r][WIDTH-1:0];
+    assign o_rdata = read_r ? fresh : hold_r;
+`endif
+  end
 
 `ifndef SYNTHESIS
   // The owners' enables come from synchronously reset flops, which hold

@@ -1,0 +1,31 @@
+# Slow-corner timing of the synthesized netlist, run inside the flow's environment
+
+source $::env(PLATFORM_TCL)
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty $lib
+}
+read_db $::env(RESULTS_DIR)/1_synth.odb
+read_sdc $::env(SDC_FILE)
+
+# The reset net has no buffer tree before placement and reaches every control
+# flop, so its paths are timed after placement only.
+set_false_path -from [get_ports i_rst_n]
+
+# size
+report_design_area
+report_cell_usage
+
+# worst paths overall, between registers and to the outputs
+report_worst_slack -max
+report_tns
+report_checks -path_delay max -format summary -digits 1
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -format summary -digits 1
+report_checks -path_delay max -to [all_outputs] -format summary -digits 1
+
+# detail for fixing
+set reports $::env(REPORTS_DIR)
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -fields {fanout} \
+  -digits 1 > $reports/synth_sta_paths.txt
+report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -slack_max 0 \
+  -format end -digits 1 > $reports/synth_sta_failing.txt
