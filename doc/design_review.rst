@@ -166,7 +166,7 @@ First review
        number, generation), so resume reaches the pages of every link.
      - top ``repeat_chain``, ``repeat_recharged`` and ``power_cut`` (cuts
        inside repeat dumps)
-     - pending
+     - open
    * - 17
      - One page that cannot be placed makes resume reject the whole dump.
      - high
@@ -193,7 +193,7 @@ First review
        check.
      - top ``tag_pages``, ``large_tag_pages`` and ``power_cut`` (cuts inside
        the tag pages)
-     - pending
+     - open
    * - #
      - Failing case
      - Severity
@@ -212,7 +212,7 @@ First review
        ARM's pool check counts the bitmap and tag pages, and tag pages may
        use the reserve blocks.
      - top ``repeat_cases`` (repeat on a used-up pool) and ``min_pool``
-     - pending
+     - open
    * - 21
      - Dump G is sealed, the seal of repeat G + 1 is not placed, and a third
        fault starts G + 2, which is cut off. Resume tries G + 2 and G + 1,
@@ -222,7 +222,7 @@ First review
        earlier dump of the chain has a placed seal (``REPEAT_REFUSED``).
      - top ``repeat_cases`` (seal not placed in a repeat, then a third
        fault)
-     - pending
+     - open
    * - 22
      - The freeze rule (clear the entry status, restart the numbering) reads
        as applying to a repeat dump too, which would drop the inherited
@@ -231,7 +231,7 @@ First review
      - The freeze text names the repeat dump's exception, and the mode table
        shows how a repeat dump enters SHED.
      - top ``repeat_chain``
-     - pending
+     - open
    * - 23
      - Power returns in JOURNAL and a fault qualifies in SEAL, or a fault
        stops a RESUME after an incomplete dump. The fault is dropped, power
@@ -242,7 +242,7 @@ First review
        IDLE.
      - top ``repeat_cases`` (fault in SEAL after a return, fault during
        RESUME)
-     - pending
+     - open
    * - 24
      - After RELEASE firmware erases the chain's blocks and loads a new pool.
        A fault before ARM starts a repeat dump whose seal lists erased pages.
@@ -251,7 +251,7 @@ First review
        pointers ends the chain, and firmware keeps the chain's blocks until
        then.
      - top ``repeat_cases`` (pool write after RELEASE, then a fault)
-     - pending
+     - open
    * - 25
      - A data page of G that was not placed keeps every later link
        incomplete, so each further fault writes a repeat dump with no data
@@ -260,7 +260,7 @@ First review
      - Only a dump's own skipped entries, truncated journal, own pages not
        placed and failed seal make it incomplete.
      - top ``repeat_cases`` (not-placed page in G, complete G + 1)
-     - pending
+     - open
    * - 26
      - ARM with a generation at or below one still on flash lets resume pick
        the old chain and return old data.
@@ -269,4 +269,4 @@ First review
        ``DUMP_GENERATION`` and ``RESUME_NEWEST``, the newest generation
        resume's pass 1 saw.
      - top ``repeat_cases`` (ARM with a stale generation after a resume)
-     - pending
+     - open

@@ -108,7 +108,6 @@ target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
 | Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
-| Repeat dump may replace a more complete generation (review case 16) | rule specified in the review table, not built |
-| Host tags of skipped entries are not dumped (review case 19) | rule specified in the review table, not built |
-| Coverage, synthesis and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI |
-| `psb_fq_place.sv` is about 730 lines | above the 600-line split guideline; the completion engine belongs in its own module |
+| Repeat-dump chains and tag pages (review cases 16 and 19 to 26) | specified in `doc/interface.rst` (Repeat dump, Tag pages, the links of the seal payload, the reserve R of the energy rule, the journal and ARM rules under Space, the link check of resume) and `doc/registers.rst` (`DUMP_GENERATION`, `DUMP_LINKS`, `RESUME_NEWEST`, `REPEAT_REFUSED`, manifest bit 27), but not built on main. The RTL on main still rewrites every entry in a repeat dump, which can then be chosen over a more complete generation, writes no tag pages, does not check the generation at ARM, refuses reads of the three new registers and never logs `REPEAT_REFUSED` |
+| Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
+| `psb_fq_place.sv`, `psb_resume_scan.sv`, `psb_seq.sv` and `psb_ckpt.sv` are 700 to 790 lines | above the 600-line split guideline. Their split into smaller modules is not on main yet |
