@@ -386,14 +386,243 @@ task automatic test_order_cases();
   order_run("data page 1 fails four times", 45, 0, 1, 4, FAIL_DAMAGED, 0);
 endtask
 
-// Power cuts: a small dump of generation 5 over generation 4 on flash, the
-// store torn at a random cycle, then RESUME against the model's answer for
-// the torn store
-task automatic compare_resume(model_resume expected, int trial, longint unsigned offset,
-                              output int misses);
+// Power cuts: a dump of a few pages over a preloaded generation before it,
+// cut at a random cycle by tearing the flash and resetting the block, then
+// RESUME against the model's answer for the torn store
+
+// What a trial dumps. The generation before it holds previous_entries
+// entries, and fail_count programs of type fail_ptype fail.
+typedef struct {
+  bit [31:0]  generation;
+  int         entries;
+  bit [31:0]  journal_start;
+  bit [31:0]  journal_end;
+  bit [31:0]  bitmap_len;
+  int         previous_entries;
+  int         fail_ptype;
+  int         fail_count;
+  fail_mode_e fail_mode;
+} cut_setup_t;
+
+typedef enum {
+  CUT_AFTER_DROP,
+  CUT_AFTER_SEAL
+} cut_anchor_e;
+
+// Cycles after the power-good line drops, or after the seal interrupt
+typedef struct {
+  cut_anchor_e     anchor;
+  longint unsigned cycles;
+} cut_point_t;
+
+typedef struct {
+  int              misses;
+  longint unsigned sealed_after;
+  longint unsigned first_beat_after;
+  int              programs;
+} cut_result_t;
+
+// Trials per part of the dump that their cut fell in
+int cut_regions[string];
+bit cut_block_up;
+
+function automatic string page_type_name(int ptype);
+  case (ptype)
+    PT_DATA: return "data";
+    PT_JOURNAL: return "journal";
+    PT_BITMAP: return "bitmap";
+    PT_SEAL: return "seal";
+    default: return "unknown";
+  endcase
+endfunction
+
+function automatic string cut_setup_text(cut_setup_t setup);
+  string text;
+  text = $sformatf(
+      "generation %0d, %0d entries, journal %h to %h, bitmap %0d bytes, %0d entries in the one before",
+      setup.generation,
+      setup.entries,
+      setup.journal_start,
+      setup.journal_end,
+      setup.bitmap_len,
+      setup.previous_entries
+  );
+  if (setup.fail_count != 0)
+    text = $sformatf(
+        "%s, %s programs fail %0d times (%s)",
+        text,
+        page_type_name(
+            setup.fail_ptype
+        ),
+        setup.fail_count,
+        setup.fail_mode.name()
+    );
+  return text;
+endfunction
+
+task automatic cut_config(cut_setup_t setup);
+  default_config();
+  cfg.generation = setup.generation;
+  cfg.journal_start = setup.journal_start;
+  cfg.journal_end = setup.journal_end;
+  cfg.bitmap_len = setup.bitmap_len;
+  pages_per_block = 8;
+endtask
+
+// Up to two data pages, a journal and a bitmap page each half the time, a
+// generation before with a data page one time in three, and a program
+// failure in two trials of five
+function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0] ring);
+  cut_setup_t setup;
+  int types[$];
+  int pick;
+  setup.generation = generation;
+  setup.entries = $urandom_range(8, 0);
+  setup.journal_start = 0;
+  setup.journal_end = 0;
+  setup.bitmap_len = 0;
+  setup.fail_ptype = 0;
+  setup.fail_count = 0;
+  setup.fail_mode = FAIL_ERASED;
+  if ($urandom_range(1, 0) == 1) begin
+    setup.journal_start = 1024 * $urandom_range(ring / 1024 - 1, 0);
+    setup.journal_end = (setup.journal_start + 1024 * $urandom_range(16, 1) -
+                         $urandom_range(1023, 0)) % ring;
+  end
+  if ($urandom_range(1, 0) == 1) setup.bitmap_len = 1024 * $urandom_range(16, 1);
+  setup.previous_entries = ($urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 0;
+
+  if ($urandom_range(4, 0) < 2) begin
+    types = '{PT_SEAL, PT_SEAL};
+    if (setup.entries != 0) types.push_back(PT_DATA);
+    if (setup.journal_start != setup.journal_end) types.push_back(PT_JOURNAL);
+    if (setup.bitmap_len != 0) types.push_back(PT_BITMAP);
+    setup.fail_ptype = types[$urandom_range(types.size()-1, 0)];
+    pick = $urandom_range(9, 0);
+    setup.fail_count = (pick < 6) ? 1 : (pick < 9) ? $urandom_range(3, 2) : 4;
+    setup.fail_mode = fail_mode_e'($urandom_range(2, 0));
+  end
+  return setup;
+endfunction
+
+// Programs of a setup: the model's pages and the failed attempts, of which
+// at most three are retargeted
+task automatic cut_programs(cut_setup_t setup, output int programs);
+  model_entry_t entries[$];
+  model_dump dump;
+  cut_config(setup);
+  for (int index = 0; index < setup.entries; index++)
+    entries.push_back('{index, 0, 64'(index), index});
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  programs = dump.n + 1 + ((setup.fail_count < 3) ? setup.fail_count : 3);
+endtask
+
+// The generation before, complete, in blocks outside the pool
+task automatic preload_cut_previous(int entries, ref scan_block_t list[$]);
+  model_cfg_t previous;
+  model_entry_t items[$];
+  model_dump dump;
+  previous = cfg;
+  previous.generation = cfg.generation - 1;
+  previous.journal_start = 0;
+  previous.journal_end = 0;
+  previous.journal_full = 0;
+  previous.bitmap_len = 0;
+  for (int index = 0; index < entries; index++)
+    items.push_back('{index * 7 + 1, index % CLASSES, 64'(index) << 16, index});
+  dump = psb_model::predict_dump(previous, items, dram_errors);
+  foreach (dump.pages[seq]) begin
+    beat_t beats[];
+    bit [26:0] addr;
+    addr = flash_addr(2, 3, 700 + seq / pages_per_block, seq % pages_per_block);
+    dump.pages[seq].encode(beats);
+    store.pages[addr] = beats;
+    store_state[addr] = PS_PRELOADED;
+    if (seq % pages_per_block == 0) list.push_back('{2, 3, 700 + seq / pages_per_block});
+  end
+endtask
+
+function automatic void add_label(ref string labels[$], input string label);
+  foreach (labels[index]) if (labels[index] == label) return;
+  labels.push_back(label);
+endfunction
+
+// A page still in transfer has no header yet, so its type comes from its
+// first beat, which differs between every page of the model's dump
+function automatic string cut_page_type(model_dump dump, int prog);
+  if (progs[prog].has_data && progs[prog].magic) return page_type_name(progs[prog].ptype);
+  foreach (dump.pages[seq])
+  if (dump.pages[seq].payload[0] == progs[prog].first_beat)
+    return page_type_name(dump.pages[seq].ptype);
+  return "unknown";
+endfunction
+
+function automatic bit cut_retarget_done(int prog, longint unsigned at, output int failures);
+  bit done;
+  done = 0;
+  failures = 0;
+  foreach (progs[index]) begin
+    if (!progs[index].has_data || !progs[index].magic || progs[index].seq != progs[prog].seq ||
+        progs[index].generation != progs[prog].generation)
+      continue;
+    if (!progs[index].done || progs[index].sts_cycle > at) continue;
+    if (progs[index].fail) failures++;
+    else done = 1;
+  end
+  return done;
+endfunction
+
+// Parts of the dump the cut at cycle at falls in, from the program records
+// and whether the seal interrupt came before the cut
+function automatic string classify_cut(model_dump dump, longint unsigned at, bit interrupt);
+  string labels[$];
+  string text;
+  bit seen_page;
+  bit sealed;
+  int seal_fails;
+
+  seen_page = 0;
+  sealed = 0;
+  seal_fails = 0;
+  foreach (progs[index]) begin
+    string kind;
+    bit completed;
+    bit streaming;
+    int failures;
+    if (progs[index].first_beat_cycle == 0 || progs[index].first_beat_cycle > at) continue;
+    seen_page = 1;
+    kind = cut_page_type(dump, index);
+    completed = progs[index].done && progs[index].sts_cycle <= at;
+    streaming = !progs[index].has_data || progs[index].data_cycle > at;
+    if (streaming) add_label(labels, {kind, " page in transfer"});
+    else if (!completed) add_label(labels, {kind, " page programming"});
+    if (kind == "seal") begin
+      if (completed && !progs[index].fail) sealed = 1;
+      if (completed && progs[index].fail) seal_fails++;
+    end else if (completed && progs[index].fail) begin
+      if (!cut_retarget_done(index, at, failures) && failures < 4)
+        add_label(labels, "retarget pending");
+    end
+  end
+
+  if (!seen_page) add_label(labels, "fault to the first page");
+  if (sealed) add_label(labels, "after the seal");
+  else if (seal_fails >= 4 || interrupt) add_label(labels, "after the seal failed");
+  else if (seal_fails > 0) add_label(labels, "between seal copies");
+  if (labels.size() == 0) add_label(labels, "between pages");
+  text = "";
+  foreach (labels[index]) begin
+    cut_regions[labels[index]] = cut_regions.exists(labels[index]) ?
+        cut_regions[labels[index]] + 1 : 1;
+    text = (index == 0) ? labels[index] : {text, ", ", labels[index]};
+  end
+  return text;
+endfunction
+
+// Resume's result, generation, pages, counters and manifest against the model
+task automatic compare_resume(model_resume expected, output int misses, output string seen);
   bit [31:0] value;
   bit [31:0] word;
-  string seen;
   misses = 0;
   seen   = "";
   u_apb.read(REG_RESUME_STATUS, value);
@@ -439,122 +668,217 @@ task automatic compare_resume(model_resume expected, int trial, longint unsigned
       seen = $sformatf("%s manifest %0d %h (model %h)", seen, page, value, word);
     end
   end
-  if (misses != 0)
-    $display("[%0d] miss: trial %0d cut at fault + %0d:%s", cycle, trial, offset, seen);
 endtask
 
-// Generation 4, encoded once and written back before every trial
-beat_t cut_previous[bit [26:0]][];
-
-task automatic preload_cut_previous();
-  if (cut_previous.num() == 0) begin
-    model_cfg_t previous;
-    model_entry_t entries[$];
-    model_dump dump;
-    previous = cfg;
-    previous.generation = cfg.generation - 1;
-    for (int index = 0; index < 4; index++)
-    entries.push_back('{index * 7 + 1, index, 64'(index), index});
-    dump = psb_model::predict_dump(previous, entries, dram_errors);
-    foreach (dump.pages[seq]) begin
-      beat_t beats[];
-      dump.pages[seq].encode(beats);
-      cut_previous[flash_addr(2, 3, 700, seq)] = beats;
-    end
-  end
-  foreach (cut_previous[addr]) begin
-    store.pages[addr] = cut_previous[addr];
-    store_state[addr] = PS_PRELOADED;
-  end
-endtask
-
-// Returns the cycles from the fault to the seal when cut is zero
-task automatic power_cut_trial(int trial, longint unsigned cut, output int misses,
-                               output longint unsigned sealed_after);
+// One trial. The block stays up from the RESUME of the trial before, so
+// only the first trial of a run waits for a reset and the wcq sweep.
+task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
+                               output cut_result_t result);
   int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
   model_resume expected;
+  scan_block_t list[$];
   longint unsigned start;
+  longint unsigned fault_start;
+  longint unsigned cut_cycle;
+  string regions;
+  string seen;
+  string stalled;
+  bit [31:0] value;
 
-  // the records of the last trial name the same generation
+  // fresh flash and program records
+  erase_all();
   progs.delete();
+  seal_progs.delete();
   seal_data.delete();
   programs_outstanding = 0;
-
-  default_config();
-  cfg.journal_start = 32'h0000_2400;
-  cfg.journal_end = 32'h0000_2400;
-  cfg.bitmap_len = 1024;
-  pages_per_block = 8;
-  bring_up();
+  fail_rules.delete();
+  cut_config(setup);
+  if (!cut_block_up) begin
+    bring_up();
+    cut_block_up = 1;
+  end
   write_config();
   load_min_pool();
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  preload_cut_previous(setup.previous_entries, list);
+  foreach (pool_allowed[key])
+    list.push_back('{int'(key[17:14]), int'(key[13:12]), int'(key[11:0])});
+  list.shuffle();
   wait_sweep();
   arm();
-  preload_cut_previous();
-  scan = '{
-      '{2, 3, 700},
-      '{0, 0, pool_first_block},
-      '{1, 0, pool_first_block},
-      '{0, 1, 900},
-      '{1, 2, 901}
-  };
-  write_entries(4 + $urandom_range(8, 0), -1, used);
-  u_host.wait_idle();
 
+  write_entries(setup.entries, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (setup.fail_count != 0)
+    fail_rules.push_back('{cfg.generation, -1, setup.fail_ptype, setup.fail_count, setup.fail_mode
+                         });
+
+  // A dump or a scan that never ends is a miss, and after a scan that
+  // never ends the next trial starts from a reset
+  result = '{default: 0};
+  stalled = "";
   start = cycle;
+  fault_start = start;
   u_pmic.power_fail(2'b01);
-  sealed_after = 0;
-  if (cut == 0) begin
-    wait_irq(400000);
-    sealed_after = cycle - start;
-    wait_cycles(100);
+  if (cut.anchor == CUT_AFTER_SEAL) begin
+    while (!irq && cycle - start < 400000) @(posedge clk);
+    if (irq) result.sealed_after = cycle - start;
+    else stalled = " no seal interrupt in 400000 cycles";
+    wait_cycles(int'(cut.cycles));
   end else begin
-    while (cycle < start + cut) @(posedge clk);
+    while (cycle < start + cut.cycles) begin
+      @(posedge clk);
+      if (irq && result.sealed_after == 0) result.sealed_after = cycle - start;
+    end
   end
 
   // tear and reset at one edge
+  cut_cycle = cycle;
   u_host.drop_queues();
   tear_request = 1;
   rst_n <= 0;
   wait_cycles(3);
   tear_request = 0;
   foreach (tear_done[chan]) tear_done[chan] = 0;
+  regions = classify_cut(dump, cut_cycle, result.sealed_after != 0);
+  foreach (progs[index]) begin
+    if (progs[index].first_beat_cycle == 0) continue;
+    if (result.programs == 0 || progs[index].first_beat_cycle - start < result.first_beat_after)
+      result.first_beat_after = progs[index].first_beat_cycle - start;
+    result.programs++;
+  end
 
-  restart_for_resume(scan);
-  expected = psb_model::predict_resume(store, scan, resume_config());
+  // RESUME goes ahead during the wcq sweep, which only ARM waits for
+  u_pmic.power_up();
+  reset_block();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  load_scan(list);
+  expected = psb_model::predict_resume(store, list, resume_config());
   start_resume();
-  wait_resume_end(400000);
-  compare_resume(expected, trial, cut, misses);
+  start = cycle;
+  do begin
+    wait_cycles(20);
+    u_apb.read(REG_STATUS, value);
+  end while ((value & (32'hF | STATUS_RESUME_BUSY)) != 0 && cycle - start < 600000);
+  if ((value & (32'hF | STATUS_RESUME_BUSY)) != 0) begin
+    stalled = {stalled, $sformatf(" STATUS %h 600000 cycles after RESUME", value)};
+    cut_block_up = 0;
+  end
+  compare_resume(expected, result.misses, seen);
+  if (stalled != "") begin
+    result.misses++;
+    seen = {stalled, seen};
+  end
+  if (result.misses != 0 || $test$plusargs("cut_trace")) begin
+    foreach (progs[index]) begin
+      if (progs[index].first_beat_cycle == 0) continue;
+      $display("- program %0d: %s, %s page %0d, first beat %0d, last beat %0d, status %0d%s",
+               index, addr_text(progs[index].addr), cut_page_type(dump, index), progs[index].seq,
+               progs[index].first_beat_cycle - fault_start,
+               progs[index].has_data ? longint'(progs[index].data_cycle - fault_start) : -1,
+               progs[index].done ? longint'(progs[index].sts_cycle - fault_start) : -1,
+               progs[index].fail ? ", failed" : "");
+    end
+  end
+  u_apb.read(REG_RESUME_STATUS, value);
+  $display("[%0d] trial %0d: %s, cut %0d cycles after the %s (%s), %s, resume status %h", cycle,
+           trial, cut_setup_text(setup), cut.cycles,
+           cut.anchor == CUT_AFTER_SEAL ? "seal" : "line dropped", regions,
+           result.sealed_after != 0 ? $sformatf("interrupt %0d cycles after the line dropped",
+                                                result.sealed_after) : "no interrupt", value);
+  if (result.misses != 0)
+    $display(
+        "[%0d] miss: trial %0d, %s, cut %0d cycles after the %s (%s):%s",
+        cycle,
+        trial,
+        cut_setup_text(
+            setup
+        ),
+        cut.cycles,
+        cut.anchor == CUT_AFTER_SEAL ? "seal" : "line dropped",
+        regions,
+        seen
+    );
 endtask
 
 task automatic test_power_cut();
   int first;
   int trials;
+  int max_misses;
   int agreed;
-  int misses;
+  int programs;
+  cut_setup_t setup;
+  cut_point_t cut;
+  cut_result_t result;
+  longint unsigned lead_cycles;
+  int lead_runs;
+  longint unsigned program_cycles;
+  int sealed_programs;
+  longint unsigned seal_cycles[int];
+  int seal_runs[int];
   longint unsigned span;
-  longint unsigned sealed_after;
-  longint unsigned cut;
 
   if (!$value$plusargs("first_trial=%d", first)) first = 0;
   if (!$value$plusargs("trials=%d", trials)) trials = 20;
+  if (!$value$plusargs("max_misses=%d", max_misses)) max_misses = 0;
   flash_prog_time   = 400;
   flash_prog_jitter = 100;
+  default_config();
 
-  // an uncut dump sets the range of the cut points
-  power_cut_trial(first + trials, 0, misses, span);
-  if (misses != 0) tb_error("resume of the uncut calibration dump differs from the model");
-  $display("[%0d] calibration dump sealed %0d cycles after the line dropped", cycle, span);
-
+  // The first trial runs to the seal. The cycles from the line drop to the
+  // seal, kept by program count, set the range of the later cuts, which
+  // fall anywhere from the line drop to an eighth past the seal, or one in
+  // twenty after the seal interrupt. A program count not seen yet takes the
+  // cycles to the first page plus the mean cycles a program. Every trial
+  // takes a new generation, because ARM wants one above any that the last
+  // RESUME saw.
   agreed = 0;
+  lead_cycles = 0;
+  lead_runs = 0;
+  program_cycles = 0;
+  sealed_programs = 0;
   for (int trial = first; trial < first + trials; trial++) begin
-    cut = 1 + $urandom_range(int'(span) + 200, 0);
-    power_cut_trial(trial, cut, misses, sealed_after);
-    if (misses == 0) agreed++;
+    setup = random_cut_setup(10 + 2 * (trial - first), cfg.journal_size);
+    cut_programs(setup, programs);
+    if (sealed_programs == 0 || $urandom_range(19, 0) == 0) begin
+      cut = '{CUT_AFTER_SEAL, $urandom_range(400, 0)};
+    end else begin
+      if (seal_runs.exists(programs)) span = seal_cycles[programs] / seal_runs[programs];
+      else span = lead_cycles / lead_runs + longint'(programs) * program_cycles / sealed_programs;
+      cut = '{CUT_AFTER_DROP, 1 + $urandom_range(int'(span + span / 8), 0)};
+    end
+    power_cut_trial(trial, setup, cut, result);
+    if (result.misses == 0) agreed++;
+    if (result.programs != 0) begin
+      lead_cycles += result.first_beat_after;
+      lead_runs++;
+    end
+    if (result.sealed_after != 0 && result.programs != 0) begin
+      seal_cycles[programs] = (seal_runs.exists(programs) ? seal_cycles[programs] : 0) +
+          result.sealed_after;
+      seal_runs[programs] = (seal_runs.exists(programs) ? seal_runs[programs] : 0) + 1;
+      program_cycles += result.sealed_after - result.first_beat_after;
+      sealed_programs += result.programs;
+    end
   end
+
+  foreach (seal_runs[count])
+    $display(
+        "power_cut: dumps of %0d programs sealed %0d cycles after the line dropped (%0d runs)",
+        count,
+        seal_cycles[count] / seal_runs[count],
+        seal_runs[count]
+    );
+  foreach (cut_regions[name]) $display("power_cut: cuts in %s: %0d", name, cut_regions[name]);
   $display("power_cut: trials %0d to %0d, %0d of %0d agree with the model", first,
            first + trials - 1, agreed, trials);
+  if (trials - agreed > max_misses)
+    tb_error($sformatf("%0d misses, at most %0d allowed", trials - agreed, max_misses));
 endtask
 
 // Dump time of the large build: full cache and a 2 MiB journal tail

@@ -46,6 +46,8 @@ module psb_flash_bfm
   int waiting_data[$];
   beat_t incoming[$];
   beat_t early_pages[$][];
+  longint unsigned early_first_cycles[$];
+  longint unsigned incoming_first_cycle;
   read_op_t reads[$];
   status_t statuses[$];
 
@@ -104,29 +106,60 @@ module psb_flash_bfm
     store_state[addr] = PS_FAILED;
   endfunction
 
-  // A program cut by power loss leaves an erased page, a partly written one
-  // or a fully written one with weak bits
-  function automatic void leave_torn(bit [26:0] addr, beat_t beats[]);
+  // A program cut by power loss leaves the page erased, written up to a beat
+  // at or before the trailer parity, or written with weak cells that read
+  // as ones. Weak cells put more than t errors into one codeword, so a torn
+  // page never reads back as a good one.
+  function automatic void leave_torn(int prog, bit [26:0] addr, beat_t beats[]);
     beat_t copy[];
-    int cut;
+    string left;
     int mode;
     mode = $urandom_range(2, 0);
-    if (mode == 0) return;
     copy = beats;
-    if (mode == 1) begin
-      cut = $urandom_range(PAGE_BEATS - 1, 0);
+    if (mode == 0) begin
+      left = "left erased";
+    end else if (mode == 1) begin
+      int cut;
+      cut = $urandom_range(PAGE_BEATS - PARITY_BEATS, 0);
       for (int index = cut; index < PAGE_BEATS; index++) copy[index] = '1;
+      left = $sformatf("written up to beat %0d", cut);
     end else begin
+      int codeword;
+      int bits;
+      int weak_cells;
       int flips;
+      codeword = $urandom_range(CHUNKS, 0);
+      bits = (codeword == CHUNKS) ? TRAILER_BITS : CHUNK_BITS;
+      weak_cells = 0;
+      while (weak_cells <= 2 * BCH_T) begin
+        int position;
+        position = $urandom_range(bits - 1, 0);
+        if (!copy[codeword*CODEWORD_BEATS+position/64][position%64]) begin
+          copy[codeword*CODEWORD_BEATS+position/64][position%64] = 1'b1;
+          weak_cells++;
+        end
+      end
       flips = $urandom_range(400, 0);
       for (int flip = 0; flip < flips; flip++) begin
         int position;
         position = $urandom_range(PAGE_BEATS * 64 - 1, 0);
         copy[position/64][position%64] = 1'b1;
       end
+      left = $sformatf(
+          "written with %0d weak cells in %s and up to %0d elsewhere",
+          weak_cells,
+          (codeword == CHUNKS) ? "the trailer" : $sformatf(
+              "chunk %0d", codeword
+          ),
+          flips
+      );
     end
-    store.pages[addr] = copy;
-    store_state[addr] = PS_TORN;
+    if (mode != 0) begin
+      store.pages[addr] = copy;
+      store_state[addr] = PS_TORN;
+    end
+    $display("[%0d] tear: %s, page %0d of type %0d, %s", cycle, addr_text(addr), progs[prog].seq,
+             progs[prog].ptype, left);
   endfunction
 
   function automatic void store_page(int prog, beat_t beats[], input bit torn);
@@ -134,7 +167,7 @@ module psb_flash_bfm
     addr = progs[prog].addr;
     if (store.pages.exists(addr))
       tb_error($sformatf("program of %s, which is not erased", addr_text(addr)));
-    if (torn) leave_torn(addr, beats);
+    if (torn) leave_torn(prog, addr, beats);
     else begin
       store.pages[addr] = beats;
       store_state[addr] = PS_PROGRAMMED;
@@ -178,6 +211,13 @@ module psb_flash_bfm
   // Reset or power cut: programs with all their data finish (or tear), the
   // rest of the queue is lost
   function automatic void drop_state(bit tear);
+    if (tear && incoming.size() != 0)
+      $display(
+          "[%0d] tear: channel %0d loses a page after %0d of its beats",
+          cycle,
+          CHAN,
+          incoming.size()
+      );
     for (int die = 0; die < MAX_DIES; die++) begin
       if (die_done_at[die] != 0) store_page(die_prog[die], die_data[die], tear);
       die_busy[die] = 0;
@@ -196,6 +236,7 @@ module psb_flash_bfm
     waiting_data.delete();
     incoming.delete();
     early_pages.delete();
+    early_first_cycles.delete();
     reads.delete();
     statuses.delete();
     reading = 0;
@@ -266,6 +307,8 @@ module psb_flash_bfm
             if (early_pages.size() != 0) begin
               beat_t beats[];
               beats = early_pages.pop_front();
+              progs[progs.size()-1].first_beat_cycle = early_first_cycles.pop_front();
+              progs[progs.size()-1].first_beat = beats[0];
               seal_gate(beats[0], 1);
               start_program(progs.size() - 1, beats);
             end else begin
@@ -287,7 +330,11 @@ module psb_flash_bfm
       if (i_fw_tvalid && o_fw_tready) begin
         if (incoming.size() == 0) begin
           seal_gate(i_fw_tdata, waiting_data.size() != 0);
-          if (waiting_data.size() != 0) progs[waiting_data[0]].first_beat_cycle = cycle;
+          incoming_first_cycle = cycle;
+          if (waiting_data.size() != 0) begin
+            progs[waiting_data[0]].first_beat_cycle = cycle;
+            progs[waiting_data[0]].first_beat = i_fw_tdata;
+          end
         end
         incoming.push_back(i_fw_tdata);
         if (i_fw_tlast != (incoming.size() == PAGE_BEATS))
@@ -300,8 +347,16 @@ module psb_flash_bfm
           foreach (incoming[index]) beats[index] = incoming[index];
           incoming.delete();
           if (beats.size() == PAGE_BEATS) begin
-            if (waiting_data.size() != 0) start_program(waiting_data.pop_front(), beats);
-            else early_pages.push_back(beats);
+            if (waiting_data.size() != 0) begin
+              int prog;
+              prog = waiting_data.pop_front();
+              progs[prog].first_beat_cycle = incoming_first_cycle;
+              progs[prog].first_beat = beats[0];
+              start_program(prog, beats);
+            end else begin
+              early_pages.push_back(beats);
+              early_first_cycles.push_back(incoming_first_cycle);
+            end
           end
         end
       end

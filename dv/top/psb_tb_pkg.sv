@@ -128,6 +128,7 @@ package psb_tb_pkg;
     bit [7:0]        tag;
     longint unsigned cmd_cycle;
     longint unsigned first_beat_cycle;
+    beat_t           first_beat;
     longint unsigned data_cycle;
     longint unsigned sts_cycle;
     bit              has_data;

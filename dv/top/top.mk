@@ -135,29 +135,43 @@ top-min_pool: $(TOP_BUILD)/small/Vtb_psb_top
 top-order_cases: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,order_cases,small,32,+timeout=8000000)
 
-# 2,000 power cuts in POWER_CUT_JOBS simulator runs over separate trial
-# ranges. At least 1,990 resumes must agree with the model.
-POWER_CUT_TRIALS ?= 2000
-POWER_CUT_JOBS ?= 4
-POWER_CUT_NEED ?= 1990
-
-power-cut: $(TOP_BUILD)/small/Vtb_psb_top
-	@start=$$(date +%s); per=$$(( $(POWER_CUT_TRIALS) / $(POWER_CUT_JOBS) )); \
-	for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
-		count=$$per; [ $$job -eq $$(( $(POWER_CUT_JOBS) - 1 )) ] && count=$$(( $(POWER_CUT_TRIALS) - job * per )); \
-		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( 40 + job )) \
+# Power cuts in $(2) simulator runs over separate trial ranges, seeds from
+# $(4) on and logs $(5)_<run>.log. At least $(3) of the $(1) resumes must
+# agree with the model.
+define power_cut_run
+	@start=$$(date +%s); per=$$(( $(1) / $(2) )); \
+	for job in $$(seq 0 $$(( $(2) - 1 ))); do \
+		count=$$per; [ $$job -eq $$(( $(2) - 1 )) ] && count=$$(( $(1) - job * per )); \
+		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( $(4) + job )) \
 			+test=power_cut +first_trial=$$(( job * per )) +trials=$$count +timeout=2000000000 \
-			> $(TOP_BUILD)/power_cut_$$job.log 2>&1 & \
+			+max_misses=$$(( $(1) - $(3) )) > $(TOP_BUILD)/$(5)_$$job.log 2>&1 & \
 	done; wait; failed=0; \
-	agreed=0; runs=0; for job in $$(seq 0 $$(( $(POWER_CUT_JOBS) - 1 ))); do \
-		log=$(TOP_BUILD)/power_cut_$$job.log; grep '^\[.*miss:' $$log; \
+	agreed=0; runs=0; for job in $$(seq 0 $$(( $(2) - 1 ))); do \
+		log=$(TOP_BUILD)/$(5)_$$job.log; grep '^\[.*miss:' $$log; \
 		line=$$(grep '^power_cut: trials' $$log) || { failed=1; echo "no result in $$log"; continue; }; \
 		echo "$$line"; grep -q '^power_cut: PASS' $$log || failed=1; \
 		agreed=$$(( agreed + $$(echo "$$line" | awk '{print $$6}') )); \
 		runs=$$(( runs + $$(echo "$$line" | awk '{print $$8}') )); done; \
+	for job in $$(seq 0 $$(( $(2) - 1 ))); do cat $(TOP_BUILD)/$(5)_$$job.log; done | \
+		awk -F': ' '/^power_cut: cuts in/ {count[$$2] += $$3} \
+		END {for (name in count) print "power_cut: " name ": " count[name]}' | sort; \
 	echo "power_cut: $$agreed of $$runs resumes agree with the model, $$(( $$(date +%s) - start )) s"; \
-	if [ $$failed -ne 0 ] || [ $$runs -ne $(POWER_CUT_TRIALS) ] || [ $$agreed -lt $(POWER_CUT_NEED) ]; then \
+	if [ $$failed -ne 0 ] || [ $$runs -ne $(1) ] || [ $$agreed -lt $(3) ]; then \
 		echo "power_cut: FAIL"; exit 1; fi; echo "power_cut: PASS"
+endef
+
+POWER_CUT_TRIALS ?= 2000
+POWER_CUT_JOBS ?= 3
+POWER_CUT_NEED ?= 1990
+
+power-cut: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call power_cut_run,$(POWER_CUT_TRIALS),$(POWER_CUT_JOBS),$(POWER_CUT_NEED),40,power_cut)
+
+# 50 of the power cuts on fixed seeds, every one must agree
+TOP_TESTS += top-power_cut_short
+.PHONY: top-power_cut_short
+top-power_cut_short: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call power_cut_run,50,3,50,60,power_cut_short)
 
 measure-dump: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,measure_dump,large,33,+timeout=12000000)
