@@ -27,5 +27,7 @@ report_checks -path_delay max -to [all_outputs] -format summary -digits 1
 set reports $::env(REPORTS_DIR)
 report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -fields {fanout} \
   -digits 1 > $reports/synth_sta_paths.txt
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 40 -endpoint_path_count 1 -fields {fanout} -digits 1 > $reports/synth_sta_reg2reg.txt
 report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -slack_max 0 \
   -format end -digits 1 > $reports/synth_sta_failing.txt

@@ -68,11 +68,22 @@ make test      # unit and top-level tests
 make model     # Murphi models (outside CI)
 make formal    # SymbiYosys proofs at small sizes (outside CI)
 make mutants   # mutation rows of the units listed in MUTANT_UNITS
+make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
 (`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
-formal` and `make mutants-all` run outside it because of their run time.
+formal`, `make synth` and `make mutants-all` run outside it because of their run time.
+
+`make synth` takes the large build through the OpenROAD flow's synthesis on
+ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
+under `$(BUILD)/orfs`, and then times the netlist with OpenSTA at the slow
+corner. In that run (define `PSB_FAKERAM`) every RAM wrapper above 4,096 bits
+is built from tiles of the platform's fakeram and fakeregfile macros, and
+smaller ones stay in flops. Lint, elab and simulation never see the macros.
+`make synth-models` runs the tiled wrappers against behavioural models of
+the macros (`syn/models`) in the wcq unit test at 8,192 entries and in
+`large_dump`.
 
 ## Measured results
 
@@ -95,17 +106,26 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600 | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
-| Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 24 of 24 points agreed in a partial run, the full 2,000 were not run | `power-cut` (outside `make test`) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
+| Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 50 of 50 agreed in the fixed subset; the full 2,000 with the reworked trial have not finished a run yet | `top-power_cut_short`; `power-cut` (outside `make test`) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
+| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
+| Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
 
 The `measure-dump` figure comes from the test binary and plusargs of that
 target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
+The `make synth` slacks come from an ideal clock and no wire load, and
+leave out the paths from `i_rst_n`, whose net has no buffer tree before
+placement. The fakeram timing models have one corner, which the slow corner
+uses as it is.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Power-cut target (1,990 of 2,000 points) | `make power-cut` was run for 24 points only (all agreed). A trial takes about 19 s of simulation under load, so 2,000 trials need about an hour on four free cores and were not run |
+| Power-cut target (1,990 of 2,000 points) | the trial was reworked into many cheap trials per run, and its fixed 50-trial subset passes in `make test`, but a full `make power-cut` run of 2,000 has not finished yet, so the target is not shown met |
+| Resume never runs the two decoders at once | found by a large-build resume test that is not on main yet: pass 2 keeps at most one full page read open at the flash ports, so on the large build it is slower than one decoder alone (53 reads in 308,716 cycles against 223,024). Results and manifest agreed with the model |
+| Large-build tests under faults | program failures on many channels, DRAM errors on both lanes, an energy cut and a reset in mid-dump are written but not on main yet |
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Repeat-dump chains and tag pages (review cases 16 and 19 to 26) | specified in `doc/interface.rst` (Repeat dump, Tag pages, the links of the seal payload, the reserve R of the energy rule, the journal and ARM rules under Space, the link check of resume) and `doc/registers.rst` (`DUMP_GENERATION`, `DUMP_LINKS`, `RESUME_NEWEST`, `REPEAT_REFUSED`, manifest bit 27), but not built on main. The RTL on main still rewrites every entry in a repeat dump, which can then be chosen over a more complete generation, writes no tag pages, does not check the generation at ARM, refuses reads of the three new registers and never logs `REPEAT_REFUSED` |
