@@ -107,7 +107,7 @@ fixed seeds that target uses.
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
-| Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 50 of 50 agreed in the fixed subset; the full 2,000 with the reworked trial have not finished a run yet | `top-power_cut_short`; `power-cut` (outside `make test`) |
+| Power-cut trials | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed, no misses, 3,778 s in three processes, on the RTL as it stood before the event log and the macro tiling of the RAM wrappers; the fixed 50-trial subset agrees 50 of 50 on main | `power-cut` (outside `make test`); `top-power_cut_short` |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
@@ -123,7 +123,7 @@ uses as it is.
 
 | Item | Reason |
 |---|---|
-| Power-cut target (1,990 of 2,000 points) | the trial was reworked into many cheap trials per run, and its fixed 50-trial subset passes in `make test`, but a full `make power-cut` run of 2,000 has not finished yet, so the target is not shown met |
+| Power-cut target (1,990 of 2,000 points) on main's RTL | the full run of 2,000 was made on the RTL before the event log and the wrapper change, and only the 50-trial subset has run on main since |
 | Resume never runs the two decoders at once | found by a large-build resume test that is not on main yet: pass 2 keeps at most one full page read open at the flash ports, so on the large build it is slower than one decoder alone (53 reads in 308,716 cycles against 223,024). Results and manifest agreed with the model |
 | Large-build tests under faults | program failures on many channels, DRAM errors on both lanes, an energy cut and a reset in mid-dump are written but not on main yet |
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
