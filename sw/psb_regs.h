@@ -56,6 +56,7 @@
 #define PSB_REG_RESUME_PAGES      0x0068u
 #define PSB_REG_DUMP_GENERATION   0x006Cu
 #define PSB_REG_DUMP_LINKS        0x0070u
+#define PSB_REG_RESUME_NEWEST     0x0074u
 #define PSB_REG_RESUME_COUNTER(i) (0x0080u + 4u * (i))
 
 #define PSB_STATUS_MODE_SHIFT   0
