@@ -7,6 +7,8 @@ psb_sync.sv
 psb_ram_sp.sv
 psb_ram_1r1w.sv
 psb_fifo.sv
+psb_pwrmon_div.sv
+psb_pwrmon_health.sv
 psb_pwrmon.sv
 psb_seq_energy.sv
 psb_seq_drain.sv
@@ -48,6 +50,7 @@ psb_resume_table.sv
 psb_resume.sv
 psb_regs_cfg.sv
 psb_regs_event.sv
+psb_regs_log.sv
 psb_regs.sv
 psb_top.sv
 psb_top_large.sv

@@ -536,4 +536,7 @@ package psb_model_pkg;
     endfunction
   endclass
 
+
+  `include "psb_model_events.svh"
+
 endpackage

@@ -189,6 +189,7 @@ module tb_psb_top;
   ) u_pmic (
       .i_clk(clk),
       .i_rst_n(rst_n),
+      .i_cap_load(cap_load),
       .o_pwr_good(pwr_good),
       .o_vs_valid(vs_valid),
       .o_vs_data(vs_data)
@@ -584,10 +585,6 @@ module tb_psb_top;
       !pready)
   else tb_fail("a valid or ready output is high during reset");
 
-  a_cap_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !cap_load)
-  else tb_fail("o_cap_load raised, the health test is not specified yet");
-
   // Watchdog
   longint unsigned timeout = 2_000_000;
   always @(posedge clk)
@@ -598,6 +595,7 @@ module tb_psb_top;
   `include "psb_resume_tests.svh"
   `include "psb_fault_tests.svh"
   `include "psb_repeat_tests.svh"
+  `include "psb_health_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -632,7 +630,13 @@ module tb_psb_top;
       "repeat_cases",
       "repeat_cut",
       "tag_pages",
-      "large_tag_pages"
+      "large_tag_pages",
+      "health",
+      "health_fault",
+      "health_reset",
+      "log_dump",
+      "log_cases",
+      "log_irq"
   };
 
   function automatic void finish_test();
@@ -697,5 +701,11 @@ module tb_psb_top;
   `PSB_TEST(repeat_cut)
   `PSB_TEST(tag_pages)
   `PSB_TEST(large_tag_pages)
+  `PSB_TEST(health)
+  `PSB_TEST(health_fault)
+  `PSB_TEST(health_reset)
+  `PSB_TEST(log_dump)
+  `PSB_TEST(log_cases)
+  `PSB_TEST(log_irq)
 
 endmodule
