@@ -595,6 +595,7 @@ module tb_psb_top;
   `include "psb_resume_tests.svh"
   `include "psb_fault_tests.svh"
   `include "psb_repeat_tests.svh"
+  `include "psb_large_tests.svh"
   `include "psb_health_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
@@ -631,6 +632,11 @@ module tb_psb_top;
       "repeat_cut",
       "tag_pages",
       "large_tag_pages",
+      "large_resume",
+      "large_prog_fail",
+      "large_energy_cut",
+      "large_dram_errors",
+      "large_reset_dump",
       "health",
       "health_fault",
       "health_reset",
@@ -701,6 +707,11 @@ module tb_psb_top;
   `PSB_TEST(repeat_cut)
   `PSB_TEST(tag_pages)
   `PSB_TEST(large_tag_pages)
+  `PSB_TEST(large_resume)
+  `PSB_TEST(large_prog_fail)
+  `PSB_TEST(large_energy_cut)
+  `PSB_TEST(large_dram_errors)
+  `PSB_TEST(large_reset_dump)
   `PSB_TEST(health)
   `PSB_TEST(health_fault)
   `PSB_TEST(health_reset)

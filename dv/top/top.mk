@@ -8,7 +8,8 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/psb_dram_bfm.sv dv/top/psb_flash_bfm.sv dv/top/psb_host_bfm.sv dv/top/psb_apb_bfm.sv \
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
-	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_health_tests.svh dv/top/top.mk \
+	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
+	dv/top/psb_health_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -25,9 +26,10 @@ TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump re
 	resume_stop resume_unplaced
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
 TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages
+TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
-	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages
+	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
 TOP_MEASURE := power-cut measure-dump
 
 # Chains over a full cache: each dump and resume runs for millions of
@@ -35,7 +37,7 @@ TOP_MEASURE := power-cut measure-dump
 TOP_LONG_TESTS := top-repeat_chain top-repeat_recharged
 .PHONY: top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
-	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(TOP_MEASURE) $(TOP_LONG_TESTS) \
+	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS)) $(TOP_MEASURE) $(TOP_LONG_TESTS) \
 	top-long
 
 top-long: $(TOP_LONG_TESTS)
@@ -112,6 +114,21 @@ top-energy: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-large_dump: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_dump,large,21,+timeout=6000000)
+
+top-large_resume: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_resume,large,51,+timeout=4000000)
+
+top-large_prog_fail: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_prog_fail,large,52,+timeout=4000000)
+
+top-large_energy_cut: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_energy_cut,large,53,+timeout=4000000)
+
+top-large_dram_errors: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_dram_errors,large,54,+timeout=4000000)
+
+top-large_reset_dump: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_reset_dump,large,55,+timeout=4000000)
 
 top-resume_basic: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,resume_basic,small,22,+timeout=2000000)

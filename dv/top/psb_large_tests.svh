@@ -1,0 +1,536 @@
+// Large-build tests: both lanes, both decoders and all 16 channels
+
+// DRAM bursts per lane, as ARID shows them
+bit [39:0] lane_bursts[MAX_LANES][$];
+int lane_outstanding[MAX_LANES];
+bit [MAX_LANES-1:0] poison_lanes[int];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int lane = 0; lane < MAX_LANES; lane++) begin
+      lane_bursts[lane].delete();
+      lane_outstanding[lane] = 0;
+    end
+  end else begin
+    if (axi_rvalid && axi_rready && axi_rid < MAX_LANES && lane_bursts[axi_rid].size() != 0) begin
+      bit [39:0] addr;
+      addr = lane_bursts[axi_rid][0];
+      if (axi_rresp != 0 && addr >= cfg.cache_base &&
+          addr < cfg.cache_base + 40'(ENTRIES) * SLOT_BYTES) begin
+        int entry;
+        entry = int'((addr - cfg.cache_base) / SLOT_BYTES);
+        poison_lanes[entry] = (poison_lanes.exists(entry) ? poison_lanes[entry] : '0) |
+            (MAX_LANES'(1) << axi_rid);
+      end
+      if (axi_rlast) begin
+        void'(lane_bursts[axi_rid].pop_front());
+        lane_outstanding[axi_rid]--;
+      end
+    end
+    if (axi_arvalid && axi_arready && axi_arid < MAX_LANES) begin
+      lane_bursts[axi_arid].push_back(axi_araddr);
+      lane_outstanding[axi_arid]++;
+    end
+  end
+end
+
+// Full page reads between their command and their last beat, over all
+// channels, and the most seen at once
+bit read_full[MAX_CHANNELS][$];
+int full_reads_open;
+int full_reads_most;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int chan = 0; chan < MAX_CHANNELS; chan++) read_full[chan].delete();
+    full_reads_open = 0;
+  end else begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (fr_tvalid[chan] && fr_tready[chan] && fr_tlast[chan] && read_full[chan].size() != 0)
+        if (read_full[chan].pop_front()) full_reads_open--;
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
+        read_full[chan].push_back(fc_cmd[chan].op == FOP_READ_PAGE);
+        if (fc_cmd[chan].op == FOP_READ_PAGE) full_reads_open++;
+      end
+    end
+    if (full_reads_open > full_reads_most) full_reads_most = full_reads_open;
+  end
+end
+
+// Common steps
+
+task automatic large_setup(bit [31:0] generation);
+  default_config();
+  cfg.generation = generation;
+  cfg.journal_start = 32'h0000_C000;
+  cfg.journal_end = 32'h0000_1A00;
+  cfg.bitmap_len = 20 * 1024;
+  dram_latency_min = 10;
+  dram_latency_max = 400;
+  backpressure(30);
+endtask
+
+// Entries in drain order: class by class, oldest first
+function automatic void drain_order(model_entry_t entries[$], ref model_entry_t order[$]);
+  order.delete();
+  for (int class_id = 0; class_id < CLASSES; class_id++) begin
+    foreach (entries[index])
+    if (entries[index].class_id == class_id) order.push_back(entries[index]);
+  end
+endfunction
+
+task automatic check_resume_word(model_resume expected);
+  bit [31:0] value;
+  u_apb.read(REG_RESUME_STATUS, value);
+  if (value[1:0] != 2'(expected.result) || value[2] != expected.fell_back || value[3] ||
+      (expected.result == 1 && value[7:4] != 4'(expected.seal_copies)))
+    tb_error($sformatf(
+             "RESUME_STATUS %h, model result %0d, fell back %0d, %0d seal copies",
+             value,
+             expected.result,
+             expected.fell_back,
+             expected.seal_copies
+             ));
+endtask
+
+// Resume against the model, which must give the outcome the test set up.
+// A decoder takes at least 263 cycles a chunk (32 bits a cycle over 8,416),
+// so a scan that decodes its full reads faster ran both decoders at once.
+task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit both_decoders = 0);
+  model_resume expected;
+  longint unsigned start;
+  longint unsigned one_decoder;
+  int reads;
+  if (list.size() > 256) tb_fail("scan list longer than the 256 entries of the scan window");
+  expected = psb_model::predict_resume(store, list, resume_config());
+  if (expected.result != result || expected.fell_back != fell_back)
+    tb_error($sformatf(
+             "the model gives result %0d, fell back %0d, where the test set up %0d, %0d",
+             expected.result,
+             expected.fell_back,
+             result,
+             fell_back
+             ));
+  reads = full_reads_issued;
+  full_reads_most = 0;
+  start = cycle;
+  start_resume();
+  wait_resume_end(3000000);
+  reads = full_reads_issued - reads;
+  one_decoder = longint'(reads) * CHUNKS * (CHUNK_BITS / 32);
+  $display(
+      "[%0d] resume: %0d full page reads in %0d cycles, at most %0d at once, one decoder needs at least %0d",
+      cycle, reads, cycle - start, full_reads_most, one_decoder);
+  $display("[%0d] resume counters from the model: %p", cycle, expected.counter);
+  if (both_decoders && cycle - start >= one_decoder)
+    tb_error("resume took as long as one decoder alone would");
+  check_resume(expected);
+  check_resume_word(expected);
+endtask
+
+// Copy of a page into block COPY_BLOCK of die 3 on a channel, with errors
+// in one chunk
+localparam int COPY_BLOCK = 610;
+
+function automatic scan_block_t place_copy(bit [26:0] from, int chan, int page, int chunk,
+                                           int errors);
+  bit [26:0] addr;
+  addr = flash_addr(chan, 3, COPY_BLOCK, page);
+  store.pages[addr] = store.pages[from];
+  store_state[addr] = PS_PRELOADED;
+  damage(addr, chunk, errors);
+  return '{chan, 3, COPY_BLOCK};
+endfunction
+
+// Programs of this generation that failed: channels, and most in flight at once
+function automatic void failed_programs(bit [31:0] generation, output int channels,
+                                        output int overlap);
+  bit seen  [int];
+  int failed[$];
+  foreach (progs[index]) begin
+    if (!progs[index].fail || !progs[index].magic || progs[index].generation != generation)
+      continue;
+    failed.push_back(index);
+    seen[progs[index].chan] = 1;
+  end
+  channels = seen.num();
+  overlap  = 0;
+  foreach (failed[first]) begin
+    int together;
+    together = 0;
+    foreach (failed[second]) begin
+      if (progs[failed[second]].cmd_cycle <= progs[failed[first]].cmd_cycle &&
+          progs[failed[second]].sts_cycle > progs[failed[first]].cmd_cycle)
+        together++;
+    end
+    if (together > overlap) overlap = together;
+  end
+endfunction
+
+// Pages of a dump cut short: whatever reached flash matches the model
+function automatic int check_partial(model_dump dump);
+  bit [26:0] by_seq[int][$];
+  int pages;
+  find_pages(dump.generation, by_seq);
+  pages = 0;
+  foreach (by_seq[seq]) begin
+    if (seq >= dump.n) begin
+      tb_error($sformatf("page %0d (the seal or beyond) of an unsealed dump on flash", seq));
+      continue;
+    end
+    for (int copy = 0; copy < by_seq[seq].size(); copy++) begin
+      void'(tb_check::compare_page(dump.pages[seq], by_seq[seq][copy]));
+    end
+    pages += by_seq[seq].size();
+  end
+  return pages;
+endfunction
+
+// Tests
+
+// Resume with both decoders busy. A copy with a failing chunk and a copy
+// with t errors sit on every channel ahead of the dump, then two pages on
+// an even and an odd channel fail in place and resume falls back, and last
+// both newest seals are damaged.
+task automatic test_large_resume();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned cycles;
+  bit [26:0] previous[int];
+  bit [26:0] by_seq[int][$];
+  scan_block_t pool_list[$];
+  bit [26:0] damaged[$];
+  beat_t saved[$][];
+  bit [1:0] parities;
+
+  large_setup(5);
+  start_armed();
+  write_entries(128, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  fault_until_sealed(2000000, cycles);
+  check_against_model(entries, dump);
+
+  pool_list.delete();
+  preload_previous(cfg.generation - 1, pool_list, previous);
+  pool_scan(pool_list);
+
+  // copies first in the scan list
+  find_pages(cfg.generation, by_seq);
+  scan.delete();
+  for (int chan = 0; chan < CHANNELS; chan++) begin
+    void'(place_copy(by_seq[(2*chan)%dump.n][0], chan, 0, chan % CHUNKS, BCH_T + 8));
+    scan.push_back(place_copy(by_seq[(2*chan+1)%dump.n][0], chan, 1, (chan + 7) % CHUNKS, BCH_T));
+  end
+  foreach (pool_list[index]) scan.push_back(pool_list[index]);
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0, 1);
+
+  // a failing chunk in the only copy of two pages
+  for (int chan = 0; chan < CHANNELS; chan++) begin
+    for (int page = 0; page < 2; page++) begin
+      store.pages.delete(flash_addr(chan, 3, COPY_BLOCK, page));
+      store_state.delete(flash_addr(chan, 3, COPY_BLOCK, page));
+    end
+  end
+  scan = pool_list;
+  load_scan(scan);
+  parities = 0;
+  for (int seq = 0; seq < dump.n && parities != 2'b11; seq++) begin
+    bit [26:0] addr;
+    if (dump.pages[seq].ptype != PT_DATA) continue;
+    addr = by_seq[seq][0];
+    if (parities[addr[23]]) continue;
+    parities[addr[23]] = 1;
+    damaged.push_back(addr);
+    saved.push_back(store.pages[addr]);
+    damage(addr, seq % CHUNKS, 40);
+  end
+  if (parities != 2'b11) tb_error("no data pages on both an even and an odd channel");
+  large_resume(scan, 1, 1);
+  u_apb.expect_read(REG_RESUME_GENERATION, cfg.generation - 1);
+
+  // both newest seals damaged
+  foreach (damaged[index]) store.pages[damaged[index]] = saved[index];
+  damage(seal_of(cfg.generation), 3, 40);
+  damage(previous[previous.num()-1], 9, 40);
+  large_resume(scan, 2, 0);
+endtask
+
+// Program failures on neighbouring channels at the start of the dump, a
+// page that lands on its last retarget, one never placed, and failures of
+// the last page before the seal and of the seal
+task automatic test_large_prog_fail();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump plan;
+  model_dump dump;
+  int data[$];
+  int last;
+  int injected;
+  int count;
+  int channels;
+  int overlap;
+  bit [31:0] value;
+
+  large_setup(5);
+  start_armed();
+  write_entries(200, -1, used);
+  u_host.wait_idle();
+  flush_some(used, 30, 20, 4);
+  u_host.listed(entries);
+
+  // sequence numbers from the model
+  plan = psb_model::predict_dump(cfg, entries, dram_errors);
+  foreach (plan.pages[seq]) if (plan.pages[seq].ptype == PT_DATA) data.push_back(seq);
+  if (data.size() < 8) tb_fail($sformatf("the model gives %0d data pages, 8 needed", data.size()));
+  last = plan.n - 1;
+  fail_rules.delete();
+  for (int index = 0; index < 6; index++)
+    fail_rules.push_back('{cfg.generation, data[index], PT_DATA, 1, fail_mode_e'(index % 3)});
+  fail_rules.push_back('{cfg.generation, data[6], PT_DATA, 3, FAIL_DAMAGED});
+  fail_rules.push_back('{cfg.generation, data[7], PT_DATA, 4, FAIL_DAMAGED});
+  fail_rules.push_back('{cfg.generation, last, int'(plan.pages[last].ptype), 2, FAIL_DAMAGED});
+  fail_rules.push_back('{cfg.generation, -1, PT_SEAL, 1, FAIL_GARBAGE});
+  injected = 6 + 3 + 4 + 2 + 1;
+
+  u_pmic.power_fail(2'b01);
+  wait_irq(2000000);
+  u_apb.read(REG_STATUS, value);
+  if (value[3:0] != MODE_SEALED || (value & STATUS_SEAL_FAILED) || !(value & STATUS_INCOMPLETE))
+    tb_error($sformatf("STATUS %h, expected SEALED, seal placed, dump incomplete", value));
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h400, 32'hC00);
+  u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
+  foreach (fail_rules[index])
+    if (fail_rules[index].count != 0)
+      tb_error($sformatf(
+               "failure rule for page %0d of type %0d left %0d failures unused",
+               fail_rules[index].seq,
+               fail_rules[index].ptype,
+               fail_rules[index].count
+               ));
+
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  psb_model::mark_unplaced(dump, data[7]);
+  tb_check::check_dump(dump);
+  check_dump_registers(dump);
+  read_event_count(EV_PROG_FAIL, count);
+  if (count != injected) tb_error($sformatf("PROG_FAIL count %0d, expected %0d", count, injected));
+  read_event_count(EV_PAGE_UNPLACED, count);
+  if (count != 1) tb_error($sformatf("PAGE_UNPLACED count %0d, expected 1", count));
+  failed_programs(cfg.generation, channels, overlap);
+  $display("[%0d] %0d failed programs on %0d channels, at most %0d in flight together", cycle,
+           injected, channels, overlap);
+  if (channels < 4 || overlap < 2)
+    tb_error("program failures did not meet on several channels at once");
+  fail_rules.delete();
+
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0);
+endtask
+
+// A constant estimate that cuts the dump in the middle of class 1
+task automatic test_large_energy_cut();
+  int used[$];
+  model_entry_t entries[$];
+  model_entry_t order[$];
+  model_dump dump;
+  longint unsigned cycles;
+  int per_class;
+  int target;
+  int kept;
+  int cut;
+  int count;
+  bit [31:0] value;
+
+  // the reserve leaves room for class 0 and half of class 1
+  large_setup(5);
+  per_class = 70;
+  target = per_class + per_class / 2;
+  cfg.energy_per_entry = 20000;
+  cfg.energy = psb_model::energy_of(3000, 1024, 256);
+  cfg.energy_valid = 1;
+  cfg.energy_reserve = cfg.energy - target * cfg.energy_per_entry - cfg.energy_per_entry / 2;
+  u_pmic.voltage(3000);
+  start_armed();
+  for (int class_id = 0; class_id < CLASSES; class_id++) write_entries(per_class, class_id, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  for (int class_id = 0; class_id < CLASSES; class_id++)
+    if (u_host.listed_in_class(class_id) != per_class)
+      tb_error($sformatf(
+               "class %0d lists %0d entries, the test wrote %0d",
+               class_id,
+               u_host.listed_in_class(
+                   class_id
+               ),
+               per_class
+               ));
+  wait_status(STATUS_ENERGY_VALID, STATUS_ENERGY_VALID, 2000);
+  u_apb.expect_read(REG_ENERGY, cfg.energy);
+
+  fault_until_sealed(2000000, cycles);
+  check_against_model(entries, dump);
+
+  // the model's cut falls inside class 1
+  drain_order(entries, order);
+  kept = 0;
+  cut  = -1;
+  foreach (order[index]) begin
+    if (dump.status[order[index].entry] != ST_SKIPPED) kept++;
+    else if (cut < 0) cut = index;
+  end
+  $display("[%0d] energy cut at drain position %0d of %0d, %0d dumped", cycle, cut, order.size(),
+           kept);
+  if (cut < 0 || order[cut].class_id == 0 || cut == 0 ||
+      order[cut-1].class_id != order[cut].class_id)
+    tb_error("the cut does not fall inside a class");
+  read_event_count(EV_CLASS_CUT, count);
+  if (count != 1) tb_error($sformatf("CLASS_CUT count %0d, expected 1", count));
+  u_apb.read(REG_STATUS, value);
+  if (!(value & STATUS_INCOMPLETE)) tb_error("dump with skipped entries not reported incomplete");
+
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0);
+endtask
+
+// Poisoned slots spread over the drain order, so that both lanes read some
+task automatic test_large_dram_errors();
+  int used[$];
+  model_entry_t entries[$];
+  model_entry_t order[$];
+  model_dump dump;
+  longint unsigned cycles;
+  bit [MAX_LANES-1:0] lanes;
+  int per_lane[MAX_LANES];
+  int poisoned;
+  int count;
+  bit [39:0] base;
+
+  large_setup(5);
+  start_armed();
+  write_entries(200, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+
+  drain_order(entries, order);
+  poisoned = 0;
+  for (int index = 3; index < order.size(); index += order.size() / 14) begin
+    base = cfg.cache_base + 40'(order[index].entry) * SLOT_BYTES +
+        40'($urandom_range(4095 - 64, 0));
+    dram_errors.push_back('{base, base + 40'($urandom_range(63, 0))});
+    poisoned++;
+  end
+  base = cfg.journal_base + 40'(cfg.journal_start) + 40'h1230;
+  dram_errors.push_back('{base, base + 3});
+  base = cfg.bitmap_base + 40'h4400;
+  dram_errors.push_back('{base, base});
+  poison_lanes.delete();
+
+  fault_until_sealed(2000000, cycles);
+  check_against_model(entries, dump);
+  if (dump.poisoned != poisoned)
+    tb_error($sformatf("model poisons %0d entries, the test meant %0d", dump.poisoned, poisoned));
+  read_event_count(EV_DRAM_ERROR, count);
+  if (count == 0) tb_error("no DRAM_ERROR event");
+
+  // lanes that read the poisoned slots
+  lanes = '0;
+  foreach (per_lane[lane]) per_lane[lane] = 0;
+  foreach (dump.status[entry]) begin
+    if (dump.status[entry] != ST_POISONED) continue;
+    if (!poison_lanes.exists(entry)) begin
+      tb_error($sformatf("poisoned entry %0d never returned an error at the AXI port", entry));
+      continue;
+    end
+    lanes |= poison_lanes[entry];
+    for (int lane = 0; lane < MAX_LANES; lane++) per_lane[lane] += poison_lanes[entry][lane];
+  end
+  $display("[%0d] poisoned slots read by lane 0: %0d, lane 1: %0d", cycle, per_lane[0],
+           per_lane[1]);
+  if (lanes != '1) tb_error("the poisoned slots were not read on both lanes");
+
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0);
+endtask
+
+// Reset while both lanes stream a dump, an APB access in the first cycle
+// after reset, resume falling back over the unsealed dump, then a new dump
+task automatic test_large_reset_dump();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned cycles;
+  longint unsigned start;
+  bit [26:0] previous[int];
+  scan_block_t first_pool[$];
+  int done;
+  int pages;
+
+  large_setup(5);
+  start_armed();
+  scan.delete();
+  preload_previous(cfg.generation - 1, scan, previous);
+  pool_scan(scan);
+  write_entries(300, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+
+  // reset once pages have completed and both lanes have reads out
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_DRAIN, 100000);
+  start = cycle;
+  forever begin
+    @(posedge clk);
+    done = 0;
+    foreach (progs[index]) begin
+      if (progs[index].done && progs[index].magic && progs[index].generation == cfg.generation)
+        done++;
+    end
+    if (done >= 8 && lane_outstanding[0] != 0 && lane_outstanding[1] != 0) break;
+    if (cycle - start > 1000000) tb_fail("both lanes never had reads out after 8 pages");
+  end
+  $display("[%0d] reset in DRAIN with %0d pages done, lanes %0d and %0d bursts out", cycle, done,
+           lane_outstanding[0], lane_outstanding[1]);
+  first_cycle_access();
+  u_apb.expect_read(REG_STATUS, 32'h0, 32'h1F);
+  pages = check_partial(dump);
+  $display("[%0d] %0d pages of the unsealed dump on flash, all checked", cycle, pages);
+  if (pages == 0) tb_error("no page of the unsealed dump reached flash");
+
+  // the unsealed dump has no seal, so resume takes the one before it
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  load_scan(scan);
+  large_resume(scan, 1, 1);
+  u_apb.expect_read(REG_RESUME_GENERATION, cfg.generation - 1);
+
+  // a new dump in fresh blocks, and resume takes it. One block a die keeps
+  // the scan list inside its 256 entries.
+  first_pool = scan;
+  cfg.generation = 6;
+  pool_first_block = 300;
+  pool_blocks = 1;
+  write_config();
+  load_pool();
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  arm();
+  used.delete();
+  write_entries(80, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  fault_until_sealed(2000000, cycles);
+  check_against_model(entries, dump);
+  scan = first_pool[0:$-2];
+  pool_scan(scan);
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0);
+endtask
