@@ -49,6 +49,7 @@ module psb_apb_bfm
   result_t results[longint unsigned];
   longint unsigned posted;
   longint unsigned served;
+  event served_event;
   bit busy;
   bit access_phase;
   int waited;
@@ -95,6 +96,7 @@ module psb_apb_bfm
         endcase
         results[served] = '{i_prdata, i_pslverr, waited};
         served++;
+        ->served_event;
         busy = 0;
         o_psel <= 0;
         o_penable <= 0;
@@ -122,6 +124,12 @@ module psb_apb_bfm
     end
   end
 
+  // A wait on the counter itself would be evaluated again at every time step
+  // by the simulator, for every caller, so callers sleep on an event instead
+  task automatic wait_served(longint unsigned ticket);
+    while (served <= ticket) @(served_event);
+  endtask
+
   // One transfer, its setup cycle no earlier than the edge setup_edge
   task automatic access (bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
                          output bit [31:0] rdata, output bit error,
@@ -129,7 +137,7 @@ module psb_apb_bfm
     longint unsigned ticket;
     ticket = posted++;
     requests.push_back('{write, addr, wdata, strb, setup_edge, CHECK_NONE, 0, 0});
-    wait (served > ticket);
+    wait_served(ticket);
     rdata = results[ticket].data;
     error = results[ticket].error;
     wait_states = results[ticket].waits;
@@ -141,7 +149,7 @@ module psb_apb_bfm
     longint unsigned ticket;
     ticket = posted++;
     requests.push_back(request);
-    wait (served > ticket);
+    wait_served(ticket);
     results.delete(ticket);
   endtask
 
@@ -153,7 +161,7 @@ module psb_apb_bfm
     longint unsigned ticket;
     ticket = posted++;
     requests.push_back('{0, addr, 0, 0, 0, CHECK_OK, 0, 0});
-    wait (served > ticket);
+    wait_served(ticket);
     data = results[ticket].data;
     results.delete(ticket);
   endtask
