@@ -7,8 +7,10 @@ export PLATFORM    = asap7
 export DESIGN_NAME ?= psb_top_large
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-# sources, in the order of the large build's file list
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^[[:space:]]*//' $(RTL_DIR)/psb_large.f))
+# sources, in the order of the large build's file list and the common list
+# it includes
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -hv -e '^[[:space:]]*//' -e '^-F' \
+	$(RTL_DIR)/psb_common.f $(RTL_DIR)/psb_large.f))
 export SDC_FILE      = $(abspath $(SYN_DIR)/constraint.sdc)
 
 # front end

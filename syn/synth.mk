@@ -35,8 +35,9 @@ synth-models: $(TOP_DV)
 	$(SYNTH_SIM_BUILD)/wcq/Vtb_psb_wcq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet \
 		+seed=1 +random_cycles=100000 | tee $(SYNTH_SIM_BUILD)/wcq.log | grep -v '^- '
 	grep -q '^tb_psb_wcq ENTRIES=8192 seed 1: PASS' $(SYNTH_SIM_BUILD)/wcq.log
-	$(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(SYNTH_SIM_BUILD)/top \
-		$(SYNTH_SIM_MODELS) -F $(RTL)/psb_large.f $(TOP_DV) > $(SYNTH_SIM_BUILD)/top.build.log 2>&1
+	($(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(SYNTH_SIM_BUILD)/top \
+		$(SYNTH_SIM_MODELS) -F $(RTL)/psb_large.f $(TOP_DV) && \
+		$(MAKE) -j 2 -C $(SYNTH_SIM_BUILD)/top -f Vtb_psb_top.mk Vtb_psb_top) > $(SYNTH_SIM_BUILD)/top.build.log 2>&1
 	$(SYNTH_SIM_BUILD)/top/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+21 +test=large_dump \
 		+timeout=6000000 | tee $(SYNTH_SIM_BUILD)/large_dump.log | grep -v '^- ' | tail -n 5
 	grep -q '^large_dump: PASS' $(SYNTH_SIM_BUILD)/large_dump.log

@@ -11,7 +11,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
 	dv/top/psb_health_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
-TOP_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
 TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
 
@@ -48,18 +48,22 @@ $(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
 
 $(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) $(TOP_MODEL_INC) dv/top/tb_psb_model.sv $(TOP_PKGS) dv/top/top.mk
 	@mkdir -p $(@D)
-	$(TOP_VERILATOR) --top-module tb_psb_model --Mdir $(@D) $(TOP_PKGS) $(TOP_MODEL) \
-		dv/top/tb_psb_model.sv > $(TOP_BUILD)/model.build.log 2>&1 \
-		|| (tail -n 40 $(TOP_BUILD)/model.build.log; exit 1)
+	($(TOP_VERILATOR) --top-module tb_psb_model --Mdir $(@D) $(TOP_PKGS) $(TOP_MODEL) \
+		dv/top/tb_psb_model.sv && $(MAKE) -j 2 -C $(@D) -f Vtb_psb_model.mk Vtb_psb_model) \
+		> $(TOP_BUILD)/model.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/model.build.log; exit 1)
 
+# Verilator and the C++ compiler run one after the other, so the memory of
+# the first (about 3 GB) is free before the second starts
 $(TOP_BUILD)/small/Vtb_psb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(TOP_VERILATOR) --top-module tb_psb_top --Mdir $(@D) $(call top_rtl,small) $(TOP_DV) \
+	($(TOP_VERILATOR) --top-module tb_psb_top --Mdir $(@D) $(call top_rtl,small) $(TOP_DV) && \
+		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
 		> $(TOP_BUILD)/small.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/small.build.log; exit 1)
 
 $(TOP_BUILD)/large/Vtb_psb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(@D) $(call top_rtl,large) $(TOP_DV) \
+	($(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(@D) $(call top_rtl,large) $(TOP_DV) && \
+		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
 		> $(TOP_BUILD)/large.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/large.build.log; exit 1)
 
 # Run one test and fail unless its own PASS line is there and it exited cleanly.
