@@ -168,8 +168,15 @@ each of them must pass):
 What the model leaves out
 -------------------------
 
-Journal and bitmap pages are not modelled, since to fq they are data pages
-without entries. The repeat dump, generations older than the fallback, stale
+Journal, bitmap and tag pages are not modelled, since to fq they are data
+pages without entries, and the seal gate waits for them as it waits for data
+pages. Tag pages only add pages before the seal, so the page order the model
+checks is unchanged. Repeat-dump chains are not modelled: a repeat dump's seal
+also lists the data pages of the earlier links, which had all completed or
+been given up before the earlier seal was built, so the gate holds for them
+too, but the resume walk through the links is checked only by the top-level
+tests ``repeat_cases`` and ``repeat_cut`` and the power-cut trials.
+Generations older than the fallback, stale
 pages in reused blocks, out-of-range headers and read errors other than those
 a failed program leaves are not modelled either. The model has two data pages
 because a third one takes the run past five minutes. The order between ckpt's

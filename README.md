@@ -37,6 +37,9 @@ manifest.
 | Data, journal, bitmap and seal pages, 3-bit entry status, seal built only when nothing is outstanding | `psb_ckpt` |
 | Odd syndromes, inversionless Berlekamp-Massey, 32-parallel Chien search, three chunk buffers | `psb_bchdec` |
 | Two-pass resume scan with seal copies, fallback and manifest | `psb_resume` |
+| Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, room and link limits | `psb_seq_chain`, `psb_ckpt_chain` |
+| Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
+| Resume through the chain's links, fall-back by one generation, newest generation seen in `RESUME_NEWEST` | `psb_resume` |
 | APB4 registers with range checks, pool and scan windows, events and interrupts | `psb_regs` |
 | Capacitor health test: load pulse on `o_cap_load`, readings from the median filter, restoring divider, discard and alarm rules | `psb_pwrmon_health` |
 | Event log of 64 entries with mode, timestamp and argument, counted drops, an interrupt from every listed event | `psb_regs_log` |
