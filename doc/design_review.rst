@@ -167,8 +167,7 @@ First review
        number, generation), so resume reaches the pages of every link.
      - top ``repeat_dump``, ``repeat_cut`` (cuts in a repeat dump's data
        pages, in its tag pages and before its seal), and ``repeat_chain`` and
-       ``repeat_recharged`` over a full cache, which run in ``make top-long``
-       outside ``make test``
+       ``repeat_recharged`` over a full cache
      - passes
    * - 17
      - One page that cannot be placed makes resume reject the whole dump.

@@ -25,22 +25,16 @@ TOP_SMALL_TESTS := smoke_dump one_channel all_classes dram_error two_dumps fence
 TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump resume_failed_copy \
 	resume_stop resume_unplaced
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
-TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages
+TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages repeat_chain repeat_recharged
 TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
 TOP_MEASURE := power-cut measure-dump
 
-# Chains over a full cache: each dump and resume runs for millions of
-# cycles, so they run outside `make test`
-TOP_LONG_TESTS := top-repeat_chain top-repeat_recharged
 .PHONY: top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
-	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS)) $(TOP_MEASURE) $(TOP_LONG_TESTS) \
-	top-long
-
-top-long: $(TOP_LONG_TESTS)
+	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS)) $(TOP_MEASURE)
 
 $(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
 	@mkdir -p $(@D)

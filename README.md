@@ -68,7 +68,6 @@ installs galois.
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys elaboration checks on both builds
 make test      # unit and top-level tests
-make top-long  # repeat-dump chains over a full cache (outside CI)
 make model     # Murphi models (outside CI)
 make formal    # SymbiYosys proofs at small sizes (outside CI)
 make mutants   # mutation rows of the units listed in MUTANT_UNITS
@@ -76,9 +75,9 @@ make synth     # ASAP7 synthesis and slow-corner timing of the large build (outs
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
-(`measure-dump`), the power-cut trials (`power-cut`), the chains over a full
-cache (`top-long`), `make model`, `make formal`, `make synth` and `make
-mutants-all` run outside it because of their run time.
+(`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
+formal`, `make synth` and `make mutants-all` run outside it because of their
+run time.
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
@@ -132,7 +131,6 @@ uses as it is.
 |---|---|
 | Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
-| Chain tests over a full cache outside CI | `top-repeat_chain` and `top-repeat_recharged` each run about 3.6 million cycles, most of them in the resume of over 500 pages, and took 1,392 s and 1,427 s on a shared machine, so they run in `make top-long` and not in `make test` |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | `top-large_resume`: the two decoders never work at once | resume keeps at most one full page read open at the flash ports, so pass 2 is slower than one decoder alone. The test's failing-chunk, fall-back and damaged-seal cases agree with the model |
 | `psb_fq_place.sv`, `psb_resume_scan.sv`, `psb_seq.sv` and `psb_ckpt.sv` are 700 to 790 lines | above the 600-line split guideline. Their split into smaller modules is not on main yet |
