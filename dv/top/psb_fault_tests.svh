@@ -397,10 +397,15 @@ endtask
 
 // Power cuts: a dump of a few pages over a preloaded generation before it,
 // cut at a random cycle by tearing the flash and resetting the block, then
-// RESUME against the model's answer for the torn store
+// RESUME against the model's answer for the torn store. A repeat trial
+// seals an incomplete dump G first, lets power return and cuts inside the
+// repeat dump G + 1 that a second fault starts.
 
 // What a trial dumps. The generation before it holds previous_entries
-// entries, and fail_count programs of type fail_ptype fail.
+// entries, and fail_count programs of type fail_ptype fail. The energy rule
+// lets dumped entries through (every entry at -1). A repeat trial has
+// energy for repeat_dumped entries in G + 1, and may release the block to
+// IDLE, and flush one entry there, before the second fault.
 typedef struct {
   bit [31:0]  generation;
   int         entries;
@@ -411,6 +416,12 @@ typedef struct {
   int         fail_ptype;
   int         fail_count;
   fail_mode_e fail_mode;
+  int         dumped;
+  bit         poison;
+  bit         repeat_dump;
+  int         repeat_dumped;
+  bit         through_idle;
+  bit         flush_in_idle;
 } cut_setup_t;
 
 typedef enum {
@@ -431,9 +442,14 @@ typedef struct {
   int              programs;
 } cut_result_t;
 
-// Trials per part of the dump that their cut fell in
+localparam int CUT_LEVEL = 1800;
+localparam int CUT_ENERGY_PER_ENTRY = 20000;
+
+// Trials per part of the dump that their cut fell in, and per setup
 int cut_regions[string];
+int cut_kinds[string];
 bit cut_block_up;
+int cut_seed;
 
 function automatic string page_type_name(int ptype);
   case (ptype)
@@ -441,6 +457,7 @@ function automatic string page_type_name(int ptype);
     PT_JOURNAL: return "journal";
     PT_BITMAP: return "bitmap";
     PT_SEAL: return "seal";
+    PT_TAG: return "tag";
     default: return "unknown";
   endcase
 endfunction
@@ -456,6 +473,17 @@ function automatic string cut_setup_text(cut_setup_t setup);
       setup.bitmap_len,
       setup.previous_entries
   );
+  if (setup.dumped >= 0) text = $sformatf("%s, energy for %0d entries", text, setup.dumped);
+  if (setup.poison) text = {text, ", one entry poisoned"};
+  if (setup.repeat_dump)
+    text = $sformatf(
+        "%s, repeat dump %0d%s with energy for %0d entries",
+        text,
+        setup.generation + 1,
+        setup.through_idle ? (setup.flush_in_idle ? " from IDLE after a flush" : " from IDLE") :
+            " from SEALED",
+        setup.repeat_dumped
+    );
   if (setup.fail_count != 0)
     text = $sformatf(
         "%s, %s programs fail %0d times (%s)",
@@ -479,20 +507,29 @@ task automatic cut_config(cut_setup_t setup);
 endtask
 
 // Up to two data pages, a journal and a bitmap page each half the time, a
-// generation before with a data page one time in three, and a program
-// failure in two trials of five
-function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0] ring);
+// generation before with a data page one time in three, an energy cut and
+// a poisoned entry one time in four each, and a program failure in two
+// trials of five. A repeat trial always cuts G for energy, and G + 1 gets
+// the same energy or more.
+function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0] ring,
+                                                bit repeat_dump);
   cut_setup_t setup;
   int types[$];
   int pick;
   setup.generation = generation;
-  setup.entries = $urandom_range(8, 0);
+  setup.repeat_dump = repeat_dump;
+  setup.entries = repeat_dump ? $urandom_range(8, 1) : $urandom_range(8, 0);
   setup.journal_start = 0;
   setup.journal_end = 0;
   setup.bitmap_len = 0;
   setup.fail_ptype = 0;
   setup.fail_count = 0;
   setup.fail_mode = FAIL_ERASED;
+  setup.dumped = -1;
+  setup.poison = 0;
+  setup.repeat_dumped = -1;
+  setup.through_idle = 0;
+  setup.flush_in_idle = 0;
   if ($urandom_range(1, 0) == 1) begin
     setup.journal_start = 1024 * $urandom_range(ring / 1024 - 1, 0);
     setup.journal_end = (setup.journal_start + 1024 * $urandom_range(16, 1) -
@@ -501,9 +538,21 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   if ($urandom_range(1, 0) == 1) setup.bitmap_len = 1024 * $urandom_range(16, 1);
   setup.previous_entries = ($urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 0;
 
+  if (repeat_dump) begin
+    setup.dumped = $urandom_range(setup.entries - 1, 0);
+    setup.repeat_dumped = $urandom_range(setup.entries, setup.dumped);
+    setup.through_idle = $urandom_range(1, 0);
+    setup.flush_in_idle = setup.through_idle && $urandom_range(1, 0) == 1;
+  end else if (setup.entries != 0 && $urandom_range(3, 0) == 0) begin
+    setup.dumped = $urandom_range(setup.entries - 1, 0);
+  end
+  if (setup.entries != 0 && $urandom_range(3, 0) == 0) setup.poison = 1;
+
+  // failures hit the dump that is cut, so G + 1 in a repeat trial
   if ($urandom_range(4, 0) < 2) begin
-    types = '{PT_SEAL, PT_SEAL};
-    if (setup.entries != 0) types.push_back(PT_DATA);
+    types = '{PT_SEAL, PT_SEAL, PT_TAG};
+    if (repeat_dump ? setup.repeat_dumped > setup.dumped : setup.entries != 0)
+      types.push_back(PT_DATA);
     if (setup.journal_start != setup.journal_end) types.push_back(PT_JOURNAL);
     if (setup.bitmap_len != 0) types.push_back(PT_BITMAP);
     setup.fail_ptype = types[$urandom_range(types.size()-1, 0)];
@@ -514,16 +563,22 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   return setup;
 endfunction
 
-// Programs of a setup: the model's pages and the failed attempts, of which
-// at most three are retargeted
+// Programs of the dump that a setup cuts: the model's pages and the failed
+// attempts, of which at most three are retargeted
 task automatic cut_programs(cut_setup_t setup, output int programs);
   model_entry_t entries[$];
   model_dump dump;
   cut_config(setup);
   for (int index = 0; index < setup.entries; index++)
     entries.push_back('{index, 0, 64'(index), index});
+  cfg.force_count = setup.dumped >= 0;
+  cfg.forced_count = setup.dumped;
   dump = psb_model::predict_dump(cfg, entries, dram_errors);
-  programs = dump.n + 1 + ((setup.fail_count < 3) ? setup.fail_count : 3);
+  if (setup.repeat_dump) begin
+    cfg.forced_count = setup.repeat_dumped;
+    dump = psb_model::predict_repeat(dump, cfg, entries, dram_errors);
+  end
+  programs = dump.n - dump.first_seq + 1 + ((setup.fail_count < 3) ? setup.fail_count : 3);
 endtask
 
 // The generation before, complete, in blocks outside the pool
@@ -537,6 +592,7 @@ task automatic preload_cut_previous(int entries, ref scan_block_t list[$]);
   previous.journal_end = 0;
   previous.journal_full = 0;
   previous.bitmap_len = 0;
+  previous.energy_per_entry = 0;
   for (int index = 0; index < entries; index++)
     items.push_back('{index * 7 + 1, index % CLASSES, 64'(index) << 16, index});
   dump = psb_model::predict_dump(previous, items, dram_errors);
@@ -556,12 +612,16 @@ function automatic void add_label(ref string labels[$], input string label);
   labels.push_back(label);
 endfunction
 
+function automatic void count_kind(string kind);
+  cut_kinds[kind] = cut_kinds.exists(kind) ? cut_kinds[kind] + 1 : 1;
+endfunction
+
 // A page still in transfer has no header yet, so its type comes from its
 // first beat, which differs between every page of the model's dump
 function automatic string cut_page_type(model_dump dump, int prog);
   if (progs[prog].has_data && progs[prog].magic) return page_type_name(progs[prog].ptype);
   foreach (dump.pages[seq])
-  if (dump.pages[seq].payload[0] == progs[prog].first_beat)
+  if (seq >= dump.first_seq && dump.pages[seq].payload[0] == progs[prog].first_beat)
     return page_type_name(dump.pages[seq].ptype);
   return "unknown";
 endfunction
@@ -581,9 +641,11 @@ function automatic bit cut_retarget_done(int prog, longint unsigned at, output i
   return done;
 endfunction
 
-// Parts of the dump the cut at cycle at falls in, from the program records
-// and whether the seal interrupt came before the cut
-function automatic string classify_cut(model_dump dump, longint unsigned at, bit interrupt);
+// Parts of the dump the cut at cycle at falls in, from the programs issued
+// since the fault at cycle from and whether the seal interrupt came before
+// the cut. Labels of a repeat dump carry the prefix.
+function automatic string classify_cut(model_dump dump, longint unsigned at, bit interrupt,
+                                       longint unsigned from, string prefix);
   string labels[$];
   string text;
   bit seen_page;
@@ -598,27 +660,28 @@ function automatic string classify_cut(model_dump dump, longint unsigned at, bit
     bit completed;
     bit streaming;
     int failures;
+    if (progs[index].cmd_cycle < from) continue;
     if (progs[index].first_beat_cycle == 0 || progs[index].first_beat_cycle > at) continue;
     seen_page = 1;
     kind = cut_page_type(dump, index);
     completed = progs[index].done && progs[index].sts_cycle <= at;
     streaming = !progs[index].has_data || progs[index].data_cycle > at;
-    if (streaming) add_label(labels, {kind, " page in transfer"});
-    else if (!completed) add_label(labels, {kind, " page programming"});
+    if (streaming) add_label(labels, {prefix, kind, " page in transfer"});
+    else if (!completed) add_label(labels, {prefix, kind, " page programming"});
     if (kind == "seal") begin
       if (completed && !progs[index].fail) sealed = 1;
       if (completed && progs[index].fail) seal_fails++;
     end else if (completed && progs[index].fail) begin
       if (!cut_retarget_done(index, at, failures) && failures < 4)
-        add_label(labels, "retarget pending");
+        add_label(labels, {prefix, "retarget pending"});
     end
   end
 
-  if (!seen_page) add_label(labels, "fault to the first page");
-  if (sealed) add_label(labels, "after the seal");
-  else if (seal_fails >= 4 || interrupt) add_label(labels, "after the seal failed");
-  else if (seal_fails > 0) add_label(labels, "between seal copies");
-  if (labels.size() == 0) add_label(labels, "between pages");
+  if (!seen_page) add_label(labels, {prefix, "fault to the first page"});
+  if (sealed) add_label(labels, {prefix, "after the seal"});
+  else if (seal_fails >= 4 || interrupt) add_label(labels, {prefix, "after the seal failed"});
+  else if (seal_fails > 0) add_label(labels, {prefix, "between seal copies"});
+  if (labels.size() == 0) add_label(labels, {prefix, "between pages"});
   text = "";
   foreach (labels[index]) begin
     cut_regions[labels[index]] = cut_regions.exists(labels[index]) ?
@@ -626,6 +689,25 @@ function automatic string classify_cut(model_dump dump, longint unsigned at, bit
     text = (index == 0) ? labels[index] : {text, ", ", labels[index]};
   end
   return text;
+endfunction
+
+// Pages of the cut dump that were programmed in full, against the model.
+// A failed program can cost pool space and shift the later sequence
+// numbers, so only trials without program failures come here.
+function automatic void compare_cut_pages(model_dump dump);
+  bit [26:0] by_seq[int][$];
+  find_pages(dump.generation, by_seq);
+  foreach (by_seq[seq]) begin
+    if (seq < dump.first_seq || seq > dump.n) begin
+      tb_error($sformatf("page %0d of generation %0d outside its own pages %0d to %0d", seq,
+                         dump.generation, dump.first_seq, dump.n));
+      continue;
+    end
+    foreach (by_seq[seq][copy]) begin
+      if (seq == dump.n) tb_check::check_seal_entries(dump, by_seq[seq][copy]);
+      else void'(tb_check::compare_page(dump.pages[seq], by_seq[seq][copy]));
+    end
+  end
 endfunction
 
 // Resume's result, generation, pages, counters and manifest against the model
@@ -654,6 +736,11 @@ task automatic compare_resume(model_resume expected, output int misses, output s
       seen = $sformatf("%s generation %0d (model %0d)", seen, value, expected.generation);
     end
   end
+  u_apb.read(REG_RESUME_NEWEST, value);
+  if (value != expected.newest) begin
+    misses++;
+    seen = $sformatf("%s newest generation %0d (model %0d)", seen, value, expected.newest);
+  end
   u_apb.read(REG_RESUME_PAGES, value);
   if (value != (expected.result == 1 ? expected.pages : 0)) begin
     misses++;
@@ -668,15 +755,62 @@ task automatic compare_resume(model_resume expected, output int misses, output s
     end
   end
   for (int page = 0; page < expected.pages + 2; page++) begin
-    word = 0;
-    if (expected.result == 1 && page < expected.pages && expected.valid[page])
-      word = {1'b1, 3'(expected.ptype[page]), 1'b0, expected.addr[page]};
+    word = expected.manifest_word(page);
     u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
     if (value != word) begin
       misses++;
       seen = $sformatf("%s manifest %0d %h (model %h)", seen, page, value, word);
     end
   end
+endtask
+
+// G of a repeat trial: its own dump to the seal, checked against the model,
+// then power back, the move to IDLE when the setup asks for it and the
+// energy for G + 1. Returns the model's G + 1 for the entries listed then.
+task automatic repeat_first_dump(cut_setup_t setup, model_dump first, ref model_entry_t entries[$],
+                                 output model_dump second, inout string stalled);
+  longint unsigned start;
+  bit [31:0] value;
+  bit [31:0] energy;
+
+  start = cycle;
+  u_pmic.power_fail(2'b01);
+  while (!irq && cycle - start < 400000) @(posedge clk);
+  if (!irq) begin
+    stalled = {stalled, " G not sealed in 400000 cycles"};
+  end else begin
+    u_apb.read(REG_IRQ_STATUS, value);
+    if (value[11:10] != 2'b01) stalled = {stalled, $sformatf(" G gave IRQ_STATUS %h", value)};
+    u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
+    wait_cycles(4);
+    tb_check::check_dump(first);
+    check_dump_registers(first);
+    expect_incomplete(1, "G of the repeat trial");
+  end
+
+  power_return();
+  if (setup.through_idle) begin
+    release_block();
+    reopen_checks();
+    if (setup.flush_in_idle) begin
+      int entry;
+      entry = entries[$urandom_range(entries.size() - 1, 0)].entry;
+      u_host.flush(FLUSH_START, entry);
+      u_host.flush(FLUSH_DONE, entry);
+      u_host.wait_idle();
+    end
+  end
+
+  // The filter would settle from above on a lower level, so G + 1 gets a
+  // higher level or keeps the one of G
+  if (setup.repeat_dumped > setup.dumped) begin
+    settle_energy(level_for_count(setup.repeat_dumped), energy);
+    cfg.energy = energy;
+  end
+  u_host.listed(entries);
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  if (psb_model::repeat_on_fault(first) != RP_REPEAT || second.refused)
+    stalled = {stalled, " the model starts no repeat dump after G"};
 endtask
 
 // One trial. The block stays up from the RESUME of the trial before, so
@@ -694,19 +828,27 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   string regions;
   string seen;
   string stalled;
+  string prefix;
   bit [31:0] value;
+  bit [31:0] energy;
+  int errors_before;
 
-  // fresh flash and program records
+  // fresh flash, program records and DRAM
   erase_all();
   progs.delete();
   seal_progs.delete();
   seal_data.delete();
   programs_outstanding = 0;
   fail_rules.delete();
+  dram_errors.delete();
   cut_config(setup);
   if (!cut_block_up) begin
     bring_up();
     cut_block_up = 1;
+  end
+  if (setup.dumped >= 0) begin
+    settle_energy(CUT_LEVEL, energy);
+    reserve_for(setup.dumped, energy, CUT_ENERGY_PER_ENTRY);
   end
   write_config();
   load_min_pool();
@@ -721,23 +863,39 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
 
   write_entries(setup.entries, -1, used);
   u_host.wait_idle();
+  if (setup.poison) begin
+    bit [39:0] base;
+    base = cfg.cache_base + 40'(used[$urandom_range(used.size() - 1, 0)]) * SLOT_BYTES +
+        40'(8 * $urandom_range(SLOT_BEATS - 1, 0));
+    dram_errors.push_back('{base, base + 7});
+  end
   u_host.listed(entries);
   dump = psb_model::predict_dump(cfg, entries, dram_errors);
-  if (setup.fail_count != 0)
-    fail_rules.push_back('{cfg.generation, -1, setup.fail_ptype, setup.fail_count, setup.fail_mode
-                         });
 
   // A dump or a scan that never ends is a miss, and after a scan that
-  // never ends the next trial starts from a reset
+  // never ends the next trial starts from a reset. So is a check of G or
+  // of a page programmed before the cut that fails.
   result = '{default: 0};
   stalled = "";
+  prefix = "";
+  errors_before = errors;
+  if (setup.repeat_dump) begin
+    model_dump first;
+    first = dump;
+    prefix = "repeat ";
+    repeat_first_dump(setup, first, entries, dump, stalled);
+  end
+  if (setup.fail_count != 0)
+    fail_rules.push_back('{dump.generation, -1, setup.fail_ptype, setup.fail_count, setup.fail_mode
+                         });
+
   start = cycle;
   fault_start = start;
   u_pmic.power_fail(2'b01);
   if (cut.anchor == CUT_AFTER_SEAL) begin
     while (!irq && cycle - start < 400000) @(posedge clk);
     if (irq) result.sealed_after = cycle - start;
-    else stalled = " no seal interrupt in 400000 cycles";
+    else stalled = {stalled, " no seal interrupt in 400000 cycles"};
     wait_cycles(int'(cut.cycles));
   end else begin
     while (cycle < start + cut.cycles) begin
@@ -746,21 +904,24 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
     end
   end
 
-  // tear and reset at one edge
+  // Tear and reset at one edge. The voltage goes back to the level of
+  // the next trial here, so that VFILT rises to it from its reset value.
   cut_cycle = cycle;
   u_host.drop_queues();
   tear_request = 1;
   rst_n <= 0;
+  u_pmic.voltage(CUT_LEVEL);
   wait_cycles(3);
   tear_request = 0;
   foreach (tear_done[chan]) tear_done[chan] = 0;
-  regions = classify_cut(dump, cut_cycle, result.sealed_after != 0);
+  regions = classify_cut(dump, cut_cycle, result.sealed_after != 0, fault_start, prefix);
   foreach (progs[index]) begin
-    if (progs[index].first_beat_cycle == 0) continue;
+    if (progs[index].cmd_cycle < fault_start || progs[index].first_beat_cycle == 0) continue;
     if (result.programs == 0 || progs[index].first_beat_cycle - start < result.first_beat_after)
       result.first_beat_after = progs[index].first_beat_cycle - start;
     result.programs++;
   end
+  if (setup.fail_count == 0) compare_cut_pages(dump);
 
   // RESUME goes ahead during the wcq sweep, which only ARM waits for
   u_pmic.power_up();
@@ -779,6 +940,10 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
     cut_block_up = 0;
   end
   compare_resume(expected, result.misses, seen);
+  if (errors != errors_before) begin
+    result.misses++;
+    seen = $sformatf("%s %0d errors against the model before RESUME", seen, errors - errors_before);
+  end
   if (stalled != "") begin
     result.misses++;
     seen = {stalled, seen};
@@ -786,9 +951,9 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   if (result.misses != 0 || $test$plusargs("cut_trace")) begin
     foreach (progs[index]) begin
       if (progs[index].first_beat_cycle == 0) continue;
-      $display("- program %0d: %s, %s page %0d, first beat %0d, last beat %0d, status %0d%s",
+      $display("- program %0d: %s, %s page %0d of generation %0d, first beat %0d, last beat %0d, status %0d%s",
                index, addr_text(progs[index].addr), cut_page_type(dump, index), progs[index].seq,
-               progs[index].first_beat_cycle - fault_start,
+               progs[index].generation, longint'(progs[index].first_beat_cycle - fault_start),
                progs[index].has_data ? longint'(progs[index].data_cycle - fault_start) : -1,
                progs[index].done ? longint'(progs[index].sts_cycle - fault_start) : -1,
                progs[index].fail ? ", failed" : "");
@@ -802,9 +967,10 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
                                                 result.sealed_after) : "no interrupt", value);
   if (result.misses != 0)
     $display(
-        "[%0d] miss: trial %0d, %s, cut %0d cycles after the %s (%s):%s",
+        "[%0d] miss: trial %0d, seed %0d, %s, cut %0d cycles after the %s (%s):%s",
         cycle,
         trial,
+        cut_seed,
         cut_setup_text(
             setup
         ),
@@ -821,13 +987,14 @@ task automatic test_power_cut();
   int max_misses;
   int agreed;
   int programs;
+  int kind;
   cut_setup_t setup;
   cut_point_t cut;
   cut_result_t result;
-  longint unsigned lead_cycles;
-  int lead_runs;
-  longint unsigned program_cycles;
-  int sealed_programs;
+  longint unsigned lead_cycles[2];
+  int lead_runs[2];
+  longint unsigned program_cycles[2];
+  int sealed_programs[2];
   longint unsigned seal_cycles[int];
   int seal_runs[int];
   longint unsigned span;
@@ -835,54 +1002,75 @@ task automatic test_power_cut();
   if (!$value$plusargs("first_trial=%d", first)) first = 0;
   if (!$value$plusargs("trials=%d", trials)) trials = 20;
   if (!$value$plusargs("max_misses=%d", max_misses)) max_misses = 0;
+  if (!$value$plusargs("verilator+seed+%d", cut_seed)) cut_seed = 0;
+  $display("power_cut: seed %0d, trials %0d on from %0d", cut_seed, trials, first);
   flash_prog_time   = 400;
   flash_prog_jitter = 100;
   default_config();
+  u_pmic.voltage(CUT_LEVEL);
 
-  // The first trial runs to the seal. The cycles from the line drop to the
-  // seal, kept by program count, set the range of the later cuts, which
-  // fall anywhere from the line drop to an eighth past the seal, or one in
-  // twenty after the seal interrupt. A program count not seen yet takes the
-  // cycles to the first page plus the mean cycles a program. Every trial
-  // takes a new generation, because ARM wants one above any that the last
-  // RESUME saw.
+  // The first trial of each kind runs to the seal. The cycles from the line
+  // drop to the seal, kept by kind and program count, set the range of the
+  // later cuts, which fall anywhere from the line drop to an eighth past
+  // the seal, or one in twenty after the seal interrupt. A program count
+  // not seen yet takes the cycles to the first page plus the mean cycles a
+  // program. Every trial takes a new generation two above the last, because
+  // ARM wants one above any that the last RESUME saw and a repeat trial
+  // uses two. Trial numbers one above a multiple of three are repeat trials
+  // (kind 1), so every run of three trials or more has some.
   agreed = 0;
-  lead_cycles = 0;
-  lead_runs = 0;
-  program_cycles = 0;
-  sealed_programs = 0;
+  foreach (lead_cycles[index]) begin
+    lead_cycles[index] = 0;
+    lead_runs[index] = 0;
+    program_cycles[index] = 0;
+    sealed_programs[index] = 0;
+  end
   for (int trial = first; trial < first + trials; trial++) begin
-    setup = random_cut_setup(10 + 2 * (trial - first), cfg.journal_size);
+    kind = (trial % 3 == 1) ? 1 : 0;
+    setup = random_cut_setup(10 + 2 * (trial - first), cfg.journal_size, kind == 1);
     cut_programs(setup, programs);
-    if (sealed_programs == 0 || $urandom_range(19, 0) == 0) begin
+    if (sealed_programs[kind] == 0 || $urandom_range(19, 0) == 0) begin
       cut = '{CUT_AFTER_SEAL, $urandom_range(400, 0)};
     end else begin
-      if (seal_runs.exists(programs)) span = seal_cycles[programs] / seal_runs[programs];
-      else span = lead_cycles / lead_runs + longint'(programs) * program_cycles / sealed_programs;
+      if (seal_runs.exists(1000 * kind + programs))
+        span = seal_cycles[1000*kind+programs] / seal_runs[1000*kind+programs];
+      else
+        span = lead_cycles[kind] / lead_runs[kind] +
+            longint'(programs) * program_cycles[kind] / sealed_programs[kind];
       cut = '{CUT_AFTER_DROP, 1 + $urandom_range(int'(span + span / 8), 0)};
     end
+    if (setup.repeat_dump) count_kind(setup.through_idle ? "a repeat dump from IDLE" :
+                                                           "a repeat dump from SEALED");
+    if (setup.dumped >= 0 && !setup.repeat_dump) count_kind("an energy cut");
+    if (setup.poison) count_kind("a poisoned entry");
+    if (setup.fail_count != 0) count_kind($sformatf("%s program failures",
+                                                    page_type_name(setup.fail_ptype)));
     power_cut_trial(trial, setup, cut, result);
     if (result.misses == 0) agreed++;
     if (result.programs != 0) begin
-      lead_cycles += result.first_beat_after;
-      lead_runs++;
+      lead_cycles[kind] += result.first_beat_after;
+      lead_runs[kind]++;
     end
     if (result.sealed_after != 0 && result.programs != 0) begin
-      seal_cycles[programs] = (seal_runs.exists(programs) ? seal_cycles[programs] : 0) +
+      seal_cycles[1000*kind+programs] =
+          (seal_runs.exists(1000 * kind + programs) ? seal_cycles[1000*kind+programs] : 0) +
           result.sealed_after;
-      seal_runs[programs] = (seal_runs.exists(programs) ? seal_runs[programs] : 0) + 1;
-      program_cycles += result.sealed_after - result.first_beat_after;
-      sealed_programs += result.programs;
+      seal_runs[1000*kind+programs] =
+          (seal_runs.exists(1000 * kind + programs) ? seal_runs[1000*kind+programs] : 0) + 1;
+      program_cycles[kind] += result.sealed_after - result.first_beat_after;
+      sealed_programs[kind] += result.programs;
     end
   end
 
-  foreach (seal_runs[count])
+  foreach (seal_runs[key])
     $display(
-        "power_cut: dumps of %0d programs sealed %0d cycles after the line dropped (%0d runs)",
-        count,
-        seal_cycles[count] / seal_runs[count],
-        seal_runs[count]
+        "power_cut: %s of %0d programs sealed %0d cycles after the line dropped (%0d runs)",
+        key >= 1000 ? "repeat dumps" : "dumps",
+        key % 1000,
+        seal_cycles[key] / seal_runs[key],
+        seal_runs[key]
     );
+  foreach (cut_kinds[name]) $display("power_cut: setups with %s: %0d", name, cut_kinds[name]);
   foreach (cut_regions[name]) $display("power_cut: cuts in %s: %0d", name, cut_regions[name]);
   $display("power_cut: trials %0d to %0d, %0d of %0d agree with the model", first,
            first + trials - 1, agreed, trials);

@@ -722,12 +722,13 @@ task automatic test_repeat_cases();
   if (!outcome.fell_back || outcome.generation != 161)
     tb_error("two seals: the model does not fall back to G + 1");
   check_resumed_entries(second, outcome, "newest seal damaged");
+  check_tag_table(second, outcome, "newest seal damaged");
   damage(seal_of(161), 2, 40);
   resume_model(scan, 2, outcome);
 endtask
 
 // Host tags of skipped and poisoned entries after an energy cut that skips
-// most of the cache
+// more than half of the cache
 task automatic tag_pages_run(int writes, int dumped);
   int used[$];
   model_entry_t entries[$];
@@ -763,9 +764,10 @@ task automatic tag_pages_run(int writes, int dumped);
   fault_until_sealed(2000000, cycles);
   dump = psb_model::predict_dump(cfg, entries, dram_errors);
   check_chain_dump(dump, "tag pages");
-  if (dump.poisoned == 0 || dump.skipped < entries.size() / 2)
-    tb_error($sformatf("the model poisons %0d and skips %0d of %0d, the test meant some and most",
-                       dump.poisoned, dump.skipped, entries.size()));
+  if (dump.poisoned == 0 || dump.skipped <= ENTRIES / 2)
+    tb_error($sformatf(
+             "the model poisons %0d and skips %0d of %0d entries, the test meant some and most of the cache",
+             dump.poisoned, dump.skipped, ENTRIES));
 
   scan.delete();
   pool_scan(scan);
@@ -775,11 +777,11 @@ task automatic tag_pages_run(int writes, int dumped);
 endtask
 
 task automatic test_tag_pages();
-  tag_pages_run(1200, 100);
+  tag_pages_run(1600, 100);
 endtask
 
 task automatic test_large_tag_pages();
-  tag_pages_run(3000, 200);
+  tag_pages_run(6000, 200);
 endtask
 
 // Power cuts inside a repeat dump: in its data pages, in its tag pages and
@@ -853,7 +855,10 @@ task automatic repeat_cut_run(repeat_cut_e where, bit [31:0] generation);
   if (expected.result != 1 || expected.generation != generation)
     tb_error($sformatf("%s: the model resumes generation %0d (result %0d), the test meant G",
                        label, expected.generation, expected.result));
-  else check_resumed_entries(first, expected, label);
+  else begin
+    check_resumed_entries(first, expected, label);
+    check_tag_table(first, expected, label);
+  end
 endtask
 
 task automatic test_repeat_cut();

@@ -194,12 +194,12 @@ define power_cut_run
 	done; wait; failed=0; \
 	agreed=0; runs=0; for job in $$(seq 0 $$(( $(2) - 1 ))); do \
 		log=$(TOP_BUILD)/$(5)_$$job.log; grep '^\[.*miss:' $$log; \
-		line=$$(grep '^power_cut: trials' $$log) || { failed=1; echo "no result in $$log"; continue; }; \
+		line=$$(grep '^power_cut: trials [0-9]' $$log) || { failed=1; echo "no result in $$log"; continue; }; \
 		echo "$$line"; grep -q '^power_cut: PASS' $$log || failed=1; \
 		agreed=$$(( agreed + $$(echo "$$line" | awk '{print $$6}') )); \
 		runs=$$(( runs + $$(echo "$$line" | awk '{print $$8}') )); done; \
 	for job in $$(seq 0 $$(( $(2) - 1 ))); do cat $(TOP_BUILD)/$(5)_$$job.log; done | \
-		awk -F': ' '/^power_cut: cuts in/ {count[$$2] += $$3} \
+		awk -F': ' '/^power_cut: (cuts in|setups with) / {count[$$2] += $$3} \
 		END {for (name in count) print "power_cut: " name ": " count[name]}' | sort; \
 	echo "power_cut: $$agreed of $$runs resumes agree with the model, $$(( $$(date +%s) - start )) s"; \
 	if [ $$failed -ne 0 ] || [ $$runs -ne $(1) ] || [ $$agreed -lt $(3) ]; then \
