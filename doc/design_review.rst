@@ -166,9 +166,10 @@ First review
        was skipped, and its seal lists up to four links (first sequence
        number, generation), so resume reaches the pages of every link.
      - top ``repeat_dump``, ``repeat_cut`` (cuts in a repeat dump's data
-       pages, in its tag pages and before its seal), and ``repeat_chain`` and
-       ``repeat_recharged`` over a full cache, which run in ``make top-long``
-       outside ``make test``
+       pages, in its tag pages and before its seal), the repeat trials of
+       ``power_cut`` (cuts anywhere in the repeat dump), and ``repeat_chain``
+       and ``repeat_recharged`` over a full cache, which run in ``make
+       top-long`` outside ``make test``
      - passes
    * - 17
      - One page that cannot be placed makes resume reject the whole dump.
