@@ -749,10 +749,15 @@ task automatic tag_pages_run(int writes, int dumped);
   wait_sweep();
   arm();
 
-  // class 0 drains first, so three of its first entries are poisoned
-  write_entries(writes / 4, 0, used);
-  write_entries(writes - writes / 4, -1, used);
-  u_host.wait_idle();
+  // Class 0 drains first, so three of its first entries are poisoned. The
+  // writes go in batches of 256 because a write tag is only seen in flight
+  // once its admission is taken, and more than TAGS queued writes would
+  // take a tag twice.
+  for (int written = 0; written < writes; written += 256) begin
+    write_entries((writes - written < 256) ? writes - written : 256, (written < writes / 4) ? 0 : -1,
+                  used);
+    u_host.wait_idle();
+  end
   flush_some(used, 60, 40, 10);
   for (int index = 0; index < 3; index++) begin
     bit [39:0] base;
