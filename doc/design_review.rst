@@ -111,7 +111,9 @@ First review
      - medium
      - Three chunk buffers, Berlekamp-Massey at up to two cycles an
        iteration, correction applied on readout.
-     - ``test-bchdec`` throughput (264.0 cycles a chunk); synthesis timing not run
+     - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
+       (no negative setup slack at the slow corner before placement); no
+       placed and routed run
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
@@ -119,21 +121,22 @@ First review
      - The trials run on dumps of a few pages with a short program time and
        a preloaded previous generation, across the cores. The full-size dump
        runs once at the target settings.
-     - power-cut target in ``make test``
-     - pending
+     - ``power-cut`` (2,000 trials, outside ``make test``) and its 50-trial
+       subset ``power_cut_short`` in ``make test``
+     - passes
    * - 12
      - A 2-bit-wide status RAM stretches the seal transfer to about 11,000
        cycles.
      - low
      - ckpt's status and CRC memories are read 64 bits wide.
-     - full-size dump measurement
-     - pending
+     - ``measure-dump`` (2,189 pages sealed 2,498,874 cycles after the fault)
+     - passes
    * - 13
      - A 4 KiB read buffer per lane allows only four bursts in flight.
      - low
      - 8 KiB per lane, enough for a DRAM latency of about 900 cycles.
-     - full-size dump at 600-cycle DRAM latency
-     - pending
+     - ``measure-dump`` at 600-cycle DRAM latency
+     - passes
    * - 14
      - Write tags refused during an aborted sequence are never freed and
        admission stalls.

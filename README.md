@@ -112,7 +112,7 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,482,288 cycles, 2,181 pages, all matching the model | `measure-dump` (outside `make test`, 456 s) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after an incomplete dump, cut at a random cycle from the line drop to past the seal | resume agrees with the model at 1,990 of 2,000 points | Not run at 2,000 trials since the repeat trials were added. A run of 300 trials (`POWER_CUT_TRIALS=300 POWER_CUT_JOBS=2`) agreed at 300 of 300 in 480 s. In the 200 ordinary trials the cuts fell in data, journal, bitmap, tag and seal page transfers (36, 11, 17, 49, 36), in programs of those pages (5, 2, 3, 12, 16), with a retarget pending (18), between seal copies (7), before the first page (2), between pages (1), after the seal (25) and after a seal that failed (2). In the 100 repeat trials (51 from IDLE) they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (16, 11, 9, 23, 17), in programs (1, 0, 3, 6, 1), with a retarget pending (8), between seal copies (3), before the first page (1), after the seal (14) and after a seal that failed (2). `top-power_cut_short` agreed at 50 of 50 in 106 s, with 17 repeat trials and a tag page among the cut locations 22 times | `power-cut` (outside `make test`), and 50 of the trials on fixed seeds in `top-power_cut_short` |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
