@@ -228,7 +228,9 @@ def draw(args):
         raise SystemExit(f"seed {args.seed} was drawn before")
 
     # one shuffle of every candidate line not already in the table
-    used = {(row["file"], int(row["line"])) for row in rows}
+    # Rows are matched on their lines as they are now, because the files
+    # shift after a draw.
+    used = {(row["file"], locate(row, ROOT / "rtl")[0]) for row in rows}
     pool = {f"{c[1]}:{c[2]}": c for c in candidates(ROOT / "rtl")
             if (c[1], c[2]) not in used}
     build = ROOT / args.build
@@ -239,19 +241,23 @@ def draw(args):
                            input="\n".join(sorted(pool)) + "\n", text=True,
                            capture_output=True, check=True).stdout.split()
 
-    # the first control lines and the first data lines, half each
+    # the first control lines and the first data lines, half each, or
+    # lines of one kind only to restore the balance after rows have left
+    quota = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind:
+        quota = {kind: args.count if kind == args.kind else 0 for kind in quota}
     taken = {"control": 0, "data": 0}
     chosen = []
     for key in order:
         kind = pool[key][3]
-        if taken[kind] < args.count // 2:
+        if taken[kind] < quota[kind]:
             taken[kind] += 1
             chosen.append(pool[key])
     if len(chosen) < args.count:
         raise SystemExit(f"only {len(chosen)} lines fit the draw")
 
     # one fault per line, from the operators that apply
-    lines = [f"# draw seed {args.seed}, {args.count} rows"]
+    lines = [f"# draw seed {args.seed}, {args.count} {args.kind or ''} rows".replace("  ", " ")]
     if not notes:
         lines = [HEADER.rstrip("\n")] + lines + ["\t".join(COLUMNS)]
     names = [operator[0] for operator in OPERATORS]
@@ -315,19 +321,29 @@ def make(folder, test, timeout):
     return ("killed" if re.search(r"^\S+: FAIL", log, re.M) else "build error"), seconds
 
 
+def locate(row, rtl):
+    """The row's line now: its own number if it still holds the old text,
+    else the one line that does, else None and the reason."""
+    path = rtl / row["file"]
+    if not path.exists():
+        return None, "file gone"
+    source = path.read_text().splitlines()
+    hits = [n for n, text in enumerate(source, 1) if text.strip() == row["old"]]
+    if int(row["line"]) in hits:
+        return int(row["line"]), ""
+    if len(hits) != 1:
+        return None, f"old text found on {len(hits)} lines"
+    return hits[0], ""
+
+
 def run_row(row, build, timeout, links):
     folder = build / row["id"]
     shadow(folder, build / "source", links)
+    line, reason = locate(row, folder / "rtl")
+    if line is None:
+        return "line gone", 0.0, reason
     path = folder / "rtl" / row["file"]
-    if not path.exists():
-        return "line gone", 0.0, "file gone"
     source = path.read_text().splitlines(keepends=True)
-    hits = [n for n, text in enumerate(source, 1) if text.strip() == row["old"]]
-    line = int(row["line"])
-    if line not in hits:
-        if len(hits) != 1:
-            return "line gone", 0.0, f"old text found on {len(hits)} lines"
-        line = hits[0]
     text = source[line - 1]
     indent = text[:len(text) - len(text.lstrip())]
     source[line - 1] = indent + row["new"] + "\n"
@@ -404,6 +420,7 @@ def main():
     drawing.add_argument("--seed", type=int, default=2026)
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--add", action="store_true")
+    drawing.add_argument("--kind", choices=["control", "data"])
     running = commands.add_parser("run")
     running.add_argument("--units", nargs="*", default=[])
     running.add_argument("--ids", nargs="*", default=[])
