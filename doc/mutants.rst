@@ -19,7 +19,7 @@ Column      Content
 ``id``      row name (``m01`` and so on), also the row's build folder
 ``unit``    the unit the file belongs to
 ``file``    RTL file under ``rtl/``
-``line``    line number at the time of the draw
+``line``    line number at the draw, or where a followed line is now
 ``kind``    ``control`` or ``data``, by the rule below
 ``old``     the line as drawn, without its indent
 ``new``     the same line with the fault
@@ -33,6 +33,36 @@ be repeated. Walking the shuffled list, it keeps the first 15 control lines
 and the first 15 data lines. Rows are never redrawn. A row leaves the table
 only if it does not build or its line is gone. New rows come from
 ``draw --add`` with a seed not used before, on lines not yet in the table.
+The draw compares candidates with the lines the rows hold now, not with
+their numbers at the draw, since the files shift.
+
+After the seq, ckpt, fq and resume files were split and rewritten, three
+rows lost their lines and left the table:
+
+===== ====================== ==============================================
+Row   File at the draw       Why the line is gone
+===== ====================== ==============================================
+m06   ``psb_fq_place.sv``    the status state machine with ``S_FINISH`` no
+                             longer exists
+m17   ``psb_ckpt.sv``        the sequencer load loop became a combinational
+                             block in ``psb_ckpt_job.sv``, and its text is
+                             on three lines of the ckpt files
+m27   ``psb_seq.sv``         the command capture in ``psb_seq_cmd.sv`` is
+                             now a plain ``if``, not ``end else if``
+===== ====================== ==============================================
+
+Four rows were followed to the place where their unchanged line is now,
+with the same statement around it. These are the same lines, not new draws.
+Row m28 moved with the record register to ``psb_ckpt_fill.sv`` (line 123).
+Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 379 and 392)
+and m16 in ``psb_fq.sv`` (now line 336), but their text is on several lines
+of the file, so the script could not find them by text alone and their line
+numbers were updated.
+
+All three lost rows were control rows, so three control rows (m31 to m33)
+were drawn with seed 2027 and ``draw --add --kind control --count 3``. The
+``--kind`` option walks the same shuffled list but keeps only lines of the
+given kind. The table again holds 30 rows, 15 of each kind.
 
 The test of a row is chosen by unit. The bchenc, bchdec and wcq rows use the
 unit's own testbench. Every other unit uses the top-level test that exercises
