@@ -70,8 +70,9 @@ it most: ``top-fence_latency`` for pwrmon, ``top-fence_cases`` for fence,
 ``top-dram_error`` for rdma, ``top-resume_damage`` for resume,
 ``top-smoke_dump`` for regs and ``top-all_classes`` for seq, fq and ckpt.
 Row m13 was moved to ``top-regs_cases`` once that test existed, because no
-other test writes an out-of-range ``PAGES_PER_BLOCK``, and row m07 to
-``top-one_channel``, the only test with a disabled channel.
+other test writes an out-of-range ``PAGES_PER_BLOCK``, row m07 to
+``top-one_channel``, the only test with a disabled channel, and row m23 to
+``top-resume_stop``, the only test with a power fault during a resume.
 
 Candidate lines
 ---------------
@@ -111,8 +112,8 @@ and ``~^`` are left alone, and a constant is not raised past its width.
 Running a row
 -------------
 
-``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, which holds
-the units whose own tests pass today. ``make mutants-all`` runs every row.
+``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, the units
+that CI checks (see below). ``make mutants-all`` runs every row.
 ``MUTANT_JOBS`` (3) rows run at once, and each row has a wall-clock limit of
 ``MUTANT_TIMEOUT`` (600 s).
 
@@ -150,51 +151,141 @@ with its reason.
 Results
 -------
 
-Two runs of ``make mutants-all`` were made, and neither covered every row.
-In the first, only the rows of regs, bchenc, bchdec and wcq could run,
-because the top-level tests of the other units still failed on the
-unmodified design. The second was stopped after seven rows to free the
-machine, and three of its rows timed out because the machine was loaded.
-A third run, ``make mutants`` as CI runs it, took the seven rows of bchenc,
-bchdec, wcq and regs and killed all seven. These are all the results so far.
+Earlier runs, on the RTL before the split, killed the rows of bchenc, bchdec,
+wcq and regs as well as m05, m06 and m07. Rows m02, m03 and m04 timed out
+then because the machine was loaded.
 
-===== ======= ======================== ===== ======== ==================== ========================
-Row   Unit    File                     Line  Kind     Test                 Result
-===== ======= ======================== ===== ======== ==================== ========================
-m01   wcq     psb_wcq.sv               194   control  test-wcq             killed (both runs)
-m02   resume  psb_resume_scan.sv       464   data     top-resume_damage    time-out
-m03   resume  psb_resume_scan.sv       591   data     top-resume_damage    time-out
-m04   rdma    psb_rdma_lane.sv         331   data     top-dram_error       time-out
-m05   fence   psb_fence.sv             169   data     top-fence_cases      killed
-m06   fq      psb_fq_place.sv          588   control  top-all_classes      killed
-m07   fq      psb_fq_die.sv            88    data     top-one_channel      killed (alone)
-m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed (CI run)
-m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
-m22   wcq     psb_wcq.sv               253   data     test-wcq             killed
-m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
-m26   regs    psb_regs.sv              386   control  top-smoke_dump       killed
-m29   regs    psb_regs_event.sv        90    control  top-smoke_dump       killed
-===== ======= ======================== ===== ======== ==================== ========================
+After the split a full ``make mutants-all`` did not fit in the time we had,
+because other builds shared the machine and a top-level build took from
+about 6 to over 40 minutes. A run of ``make mutants MUTANT_UNITS="seq ckpt
+fq resume" MUTANT_JOBS=2 MUTANT_TIMEOUT=1500`` was stopped when both of its
+clean builds hit the 25-minute limit, so it judged no row. Rows m02, m14,
+m16, m20, m23, m24, m28, m30 and m33 were then run two at a time through the
+script's own copy, locate and make steps, with a 50-minute limit on the
+build. One mutant build served every test listed for its row. The clean design was built once in the same way and
+passed ``top-all_classes``, ``top-resume_stop``, ``top-resume_damage``,
+``top-one_channel`` and ``top-smoke_dump``.
 
-The other rows have not been run. The wcq rows fail the init sweep checks,
-the bchdec row stalls the decoder until the testbench reports missing
-codewords, and the bchenc row trips the skid buffer assertion. In regs, m26
-leaves a command busy and m29 holds the event block in reset, which trips
-its interrupt assertion.
+In the table, ``Line`` is where the script finds the line today. "Earlier"
+marks a result from before the split that has not been repeated on the
+current RTL.
 
-Row m13 survived ``top-smoke_dump`` in the first run. It turns the
-pages-per-block range check into ``(i_wdata == '0) && (i_wdata > ...)``,
-which is never true, so a write of 0 or of more than the largest block would
-be taken. The change is not equivalent. ``top-regs_cases``, which writes both
-values and expects PSLVERR with the old value kept, is now its test and kills
-it.
+===== ======= ======================== ===== ======== ================== ===================
+Row   Unit    File                     Line  Kind     Test               Result
+===== ======= ======================== ===== ======== ================== ===================
+m01   wcq     psb_wcq.sv               206   control  test-wcq           killed (earlier)
+m02   resume  psb_resume_scan.sv       379   data     top-resume_damage  killed
+m03   resume  psb_resume_scan.sv       495   data     top-resume_damage  equivalent (eqy)
+m04   rdma    psb_rdma_lane.sv         347   data     top-dram_error     not run
+m05   fence   psb_fence.sv             171   data     top-fence_cases    killed (earlier)
+m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed (earlier)
+m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    not run
+m09   fq      psb_fq_read.sv           186   control  top-all_classes    not run
+m10   fq      psb_fq_pool.sv           187   data     top-all_classes    not run
+m11   fq      psb_fq_read.sv           120   data     top-all_classes    not run
+m12   rdma    psb_rdma.sv              432   data     top-dram_error     not run
+m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases     killed (earlier)
+m14   resume  psb_resume_table.sv      320   data     top-resume_damage  killed
+m15   rdma    psb_rdma.sv              220   control  top-dram_error     not run
+m16   fq      psb_fq.sv                336   control  top-all_classes    killed
+m18   rdma    psb_rdma.sv              412   data     top-dram_error     not run
+m19   resume  psb_resume_table.sv      135   control  top-resume_damage  not run
+m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes    killed
+m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec        killed (earlier)
+m22   wcq     psb_wcq.sv               265   data     test-wcq           killed (earlier)
+m23   seq     psb_seq.sv               252   control  top-resume_stop    killed
+m24   fq      psb_fq_place.sv          320   control  top-all_classes    killed
+m25   bchenc  psb_bchenc.sv            304   control  test-bchenc        killed (earlier)
+m26   regs    psb_regs.sv              477   control  top-smoke_dump     killed (earlier)
+m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes    waived
+m29   regs    psb_regs_event.sv        89    control  top-smoke_dump     killed (earlier)
+m30   resume  psb_resume_scan.sv       392   control  top-resume_damage  killed
+m31   rdma    psb_rdma.sv              471   control  top-dram_error     not run
+m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency  not run
+m33   regs    psb_regs_log.sv          164   control  top-smoke_dump     waived
+===== ======= ======================== ===== ======== ================== ===================
 
-Row m07 survived ``top-all_classes``. It turns the enabled-die condition into
-``chan_enable[CHAN] && DIE < DIES || DIE < dies``, which differs only when a
-channel is disabled, and no test disabled one. Its test is now
-``top-one_channel``, which enables one channel with two dies, and a run of
-the row alone killed it.
+Row m16 keeps the status hold register set after its release, and
+``top-all_classes`` stops on the ``a_status_not_owed`` assertion in
+``psb_fq_place``.
 
-Since the draw, ``psb_fq_place.sv`` was reworked, so rows m06 and m24 may
-find their old text on another line, which the script follows, or report
-their line as gone.
+Rows m02 and m30 stall the scan, and ``top-resume_damage`` stops at its
+cycle watchdog. Rows m20 and m24 stall the seal and the page dispatch, and
+``top-all_classes`` fails while it waits for the dump's interrupt.
+
+Row m14 sets the window request register during reset, and the
+``a_scan_answer_expected`` assertion in ``psb_regs`` fires on the answer that
+nobody asked for.
+
+Row m23 ignores a power fault during a resume. It passed
+``top-all_classes``, which never resumes, so its test is now
+``top-resume_stop``. On the same mutant build that test failed because the
+scan kept reading after the fault (168 reads) and ``RESUME_STOPPED`` stayed
+at 0.
+
+Row m03 turns the clamp of ``PAGES_PER_BLOCK`` to the scan's block size from
+``>`` into ``>=``. Both forms give the block size when the two are equal, so
+the change cannot be seen. eqy proved the mutant equal to
+``psb_resume_scan`` at its default parameters (8 channels, 4 dies), with the
+``sat`` strategy on all 1,512 partitions. The clamp does not depend on either
+parameter. To repeat the proof, copy ``rtl/`` into ``gold/`` and ``gate/``,
+apply the row to ``gate/psb_resume_scan.sv`` and run ``eqy -f
+dv/mutants/m03.eqy`` in that folder.
+
+Waivers
+-------
+
+Row m28 is waived. It survived ``top-all_classes``. It changes the branch that drops a held record once the
+record is used while drain is off or the page is closing. A record is taken
+only while drain is on and no close has begun, and closing begins only with
+no record held. Drain then ends through the finished check, which also needs
+no record held, through reset, which clears the record, or through a new
+``CK_START``, which the sequencer sends only from QUIESCE, before the drain.
+So the branch is not reached from the top level, and no test can tell the
+fault apart. Note that this is an argument and not a proof. At the
+``psb_ckpt`` level a ``CK_START`` during the drain does reach the branch, so
+eqy on the unit would not show the two equal, and a proof over the whole top
+was not tried.
+
+Row m33 is waived. It survived ``top-smoke_dump``. It runs the drop count loop once more, over
+``refused[LISTED_EVENTS]``, one bit past the end of the vector. In
+SystemVerilog that bit reads as X. Verilator, which all our tests use, reads
+it as 0, so the count is not changed. On the m33 build ``top-log_cases``
+(whose model drops 7 entries), ``top-log_dump`` and ``top-log_irq`` all
+passed, as on the clean build, and Verilator's lint run on
+``psb_regs_log`` gives no warning for the select. No equivalence check was
+run on this row. No waivers are left.
+
+Continuous integration
+----------------------
+
+CI runs ``make mutants MUTANT_JOBS=4 MUTANT_TIMEOUT=1200`` for the units in
+``MUTANT_UNITS``. A unit joins when every one of its rows has been killed by
+a test in ``make test``. Each top-level row costs one more build of the
+top-level testbench (5 to 20 minutes on an idle machine), and so does each
+test that appears for the first time, for its clean run. With four jobs the
+cost in minutes is about a quarter of the builds times that range.
+``MUTANT_UNITS`` now holds bchenc, bchdec, wcq and seq. The seq row m23 is
+killed by ``top-resume_stop`` and adds two top-level builds, the row and the
+clean run of that test. The bchenc, bchdec and wcq rows use the small unit
+testbenches and were last run before the split. regs left CI because its new
+row m33 is waived, and the script counts a waived or equivalent row as a
+survivor. That saves six top-level builds (its four rows and the clean runs
+of ``top-smoke_dump`` and ``top-regs_cases``), so the CI run gets shorter.
+
+The other units stay out of CI for now:
+
+======== ============= ===================================================
+Unit     Extra builds  Why it is out
+======== ============= ===================================================
+regs     6             m33 is waived
+fq       8             m09, m10 and m11 have not been run since the split
+ckpt     4             m28 is waived, m08 has not been run since the split
+resume   6             m03 is equivalent, m19 has not been run
+rdma     6             no row has been run since the split
+fence    2             m05 has not been run since the split
+pwrmon   2             m32 has not been run
+======== ============= ===================================================
+
+The extra builds count each row and each clean test run the unit would add
+on its own. fq and ckpt share the clean run of ``top-all_classes``.
