@@ -159,10 +159,10 @@ After the split a full ``make mutants-all`` did not fit in the time we had,
 because other builds shared the machine and a top-level build took from
 about 6 to over 40 minutes. A run of ``make mutants MUTANT_UNITS="seq ckpt
 fq resume" MUTANT_JOBS=2 MUTANT_TIMEOUT=1500`` was stopped when both of its
-clean builds hit the 25-minute limit, so it judged no row. Rows m02, m14,
-m16, m20, m23, m24, m28, m30 and m33 were then run two at a time through the
-script's own copy, locate and make steps, with a 50-minute limit on the
-build. One mutant build served every test listed for its row. The clean design was built once in the same way and
+clean builds hit the 25-minute limit, so it judged no row. Rows m02, m08,
+m14, m16, m19, m20, m23, m24, m28, m30 and m33 were then run two at a time
+through the script's own copy, locate and make steps, with a 50-minute limit
+on the build. One mutant build served every test listed for its row. The clean design was built once in the same way and
 passed ``top-all_classes``, ``top-resume_stop``, ``top-resume_damage``,
 ``top-one_channel`` and ``top-smoke_dump``.
 
@@ -179,7 +179,7 @@ m03   resume  psb_resume_scan.sv       495   data     top-resume_damage  equival
 m04   rdma    psb_rdma_lane.sv         347   data     top-dram_error     not run
 m05   fence   psb_fence.sv             171   data     top-fence_cases    killed (earlier)
 m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed (earlier)
-m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    not run
+m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    killed
 m09   fq      psb_fq_read.sv           186   control  top-all_classes    not run
 m10   fq      psb_fq_pool.sv           187   data     top-all_classes    not run
 m11   fq      psb_fq_read.sv           120   data     top-all_classes    not run
@@ -189,7 +189,7 @@ m14   resume  psb_resume_table.sv      320   data     top-resume_damage  killed
 m15   rdma    psb_rdma.sv              220   control  top-dram_error     not run
 m16   fq      psb_fq.sv                336   control  top-all_classes    killed
 m18   rdma    psb_rdma.sv              412   data     top-dram_error     not run
-m19   resume  psb_resume_table.sv      135   control  top-resume_damage  not run
+m19   resume  psb_resume_table.sv      135   control  top-resume_damage  killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes    killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec        killed (earlier)
 m22   wcq     psb_wcq.sv               265   data     test-wcq           killed (earlier)
@@ -215,7 +215,11 @@ cycle watchdog. Rows m20 and m24 stall the seal and the page dispatch, and
 
 Row m14 sets the window request register during reset, and the
 ``a_scan_answer_expected`` assertion in ``psb_regs`` fires on the answer that
-nobody asked for.
+nobody asked for. Row m19 raises the window's ready during reset, and
+``a_quiet_in_reset`` in ``psb_resume_table`` fires. Row m08 rounds the
+journal end down instead of up. ``top-all_classes`` ends its journal at
+0x1A00, which is not a whole KiB, and its payload check against the model
+fails.
 
 Row m23 ignores a power fault during a resume. It passed
 ``top-all_classes``, which never resumes, so its test is now
@@ -280,8 +284,8 @@ Unit     Extra builds  Why it is out
 ======== ============= ===================================================
 regs     6             m33 is waived
 fq       8             m09, m10 and m11 have not been run since the split
-ckpt     4             m28 is waived, m08 has not been run since the split
-resume   6             m03 is equivalent, m19 has not been run
+ckpt     4             m28 is waived
+resume   6             m03 is equivalent
 rdma     6             no row has been run since the split
 fence    2             m05 has not been run since the split
 pwrmon   2             m32 has not been run
