@@ -162,9 +162,10 @@ fq resume" MUTANT_JOBS=2 MUTANT_TIMEOUT=1500`` was stopped when both of its
 clean builds hit the 25-minute limit, so it judged no row. Rows m02, m08,
 m14, m16, m19, m20, m23, m24, m28, m30 and m33 were then run two at a time
 through the script's own copy, locate and make steps, with a 50-minute limit
-on the build. One mutant build served every test listed for its row. The clean design was built once in the same way and
-passed ``top-all_classes``, ``top-resume_stop``, ``top-resume_damage``,
-``top-one_channel`` and ``top-smoke_dump``.
+on the build. One mutant build served every test listed for its row. The
+clean design was built once in the same way and passed ``top-all_classes``,
+``top-resume_stop``, ``top-resume_damage``, ``top-one_channel``,
+``top-smoke_dump``, ``top-log_cases``, ``top-log_dump`` and ``top-log_irq``.
 
 In the table, ``Line`` is where the script finds the line today. "Earlier"
 marks a result from before the split that has not been repeated on the
@@ -239,8 +240,9 @@ dv/mutants/m03.eqy`` in that folder.
 Waivers
 -------
 
-Row m28 is waived. It survived ``top-all_classes``. It changes the branch that drops a held record once the
-record is used while drain is off or the page is closing. A record is taken
+Row m28 is waived. It survived ``top-all_classes``. It changes the branch
+that drops a held record once the record is used while drain is off or the
+page is closing. A record is taken
 only while drain is on and no close has begun, and closing begins only with
 no record held. Drain then ends through the finished check, which also needs
 no record held, through reset, which clears the record, or through a new
@@ -251,10 +253,10 @@ fault apart. Note that this is an argument and not a proof. At the
 eqy on the unit would not show the two equal, and a proof over the whole top
 was not tried.
 
-Row m33 is waived. It survived ``top-smoke_dump``. It runs the drop count loop once more, over
-``refused[LISTED_EVENTS]``, one bit past the end of the vector. In
-SystemVerilog that bit reads as X. Verilator, which all our tests use, reads
-it as 0, so the count is not changed. On the m33 build ``top-log_cases``
+Row m33 is waived. It survived ``top-smoke_dump``. It runs the drop count
+loop once more, over ``refused[LISTED_EVENTS]``, one bit past the end of the
+vector. In SystemVerilog that bit reads as X. Verilator, which all our tests
+use, behaves as if it read 0, so the count does not change. On the m33 build ``top-log_cases``
 (whose model drops 7 entries), ``top-log_dump`` and ``top-log_irq`` all
 passed, as on the clean build, and Verilator's lint run on
 ``psb_regs_log`` gives no warning for the select. No equivalence check was
