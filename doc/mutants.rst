@@ -256,11 +256,11 @@ was not tried.
 Row m33 is waived. It survived ``top-smoke_dump``. It runs the drop count
 loop once more, over ``refused[LISTED_EVENTS]``, one bit past the end of the
 vector. In SystemVerilog that bit reads as X. Verilator, which all our tests
-use, behaves as if it read 0, so the count does not change. On the m33 build ``top-log_cases``
-(whose model drops 7 entries), ``top-log_dump`` and ``top-log_irq`` all
-passed, as on the clean build, and Verilator's lint run on
-``psb_regs_log`` gives no warning for the select. No equivalence check was
-run on this row. No waivers are left.
+use, behaves as if it read 0, so the count does not change. On the m33 build
+``top-log_cases`` (whose model drops 7 entries), ``top-log_dump`` and
+``top-log_irq`` all passed, as on the clean build, and Verilator's lint run
+on ``psb_regs_log`` gives no warning for the select. No equivalence check
+was run on this row. No waivers are left.
 
 Continuous integration
 ----------------------
