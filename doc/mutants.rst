@@ -73,6 +73,8 @@ Row m13 was moved to ``top-regs_cases`` once that test existed, because no
 other test writes an out-of-range ``PAGES_PER_BLOCK``, row m07 to
 ``top-one_channel``, the only test with a disabled channel, and row m23 to
 ``top-resume_stop``, the only test with a power fault during a resume.
+Row m09, in the read path of fq, was moved to ``top-resume_damage``, because
+``top-all_classes`` never reads the flash.
 
 Candidate lines
 ---------------
@@ -160,7 +162,8 @@ because other builds shared the machine and a top-level build took from
 about 6 to over 40 minutes. A run of ``make mutants MUTANT_UNITS="seq ckpt
 fq resume" MUTANT_JOBS=2 MUTANT_TIMEOUT=1500`` was stopped when both of its
 clean builds hit the 25-minute limit, so it judged no row. Rows m02, m08,
-m14, m16, m19, m20, m23, m24, m28, m30 and m33 were then run two at a time
+m09, m11, m14, m16, m19, m20, m23, m24, m28, m30 and m33 were then run two
+at a time
 through the script's own copy, locate and make steps, with a 50-minute limit
 on the build. One mutant build served every test listed for its row. The
 clean design was built once in the same way and passed ``top-all_classes``,
@@ -181,9 +184,9 @@ m04   rdma    psb_rdma_lane.sv         347   data     top-dram_error     not run
 m05   fence   psb_fence.sv             171   data     top-fence_cases    killed (earlier)
 m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed (earlier)
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    killed
-m09   fq      psb_fq_read.sv           186   control  top-all_classes    not run
+m09   fq      psb_fq_read.sv           186   control  top-resume_damage  killed
 m10   fq      psb_fq_pool.sv           187   data     top-all_classes    not run
-m11   fq      psb_fq_read.sv           120   data     top-all_classes    not run
+m11   fq      psb_fq_read.sv           120   data     top-all_classes    killed
 m12   rdma    psb_rdma.sv              432   data     top-dram_error     not run
 m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases     killed (earlier)
 m14   resume  psb_resume_table.sv      320   data     top-resume_damage  killed
@@ -221,6 +224,12 @@ nobody asked for. Row m19 raises the window's ready during reset, and
 journal end down instead of up. ``top-all_classes`` ends its journal at
 0x1A00, which is not a whole KiB, and its payload check against the model
 fails.
+
+Row m09 never pops a channel's read queue after the last beat of a read. It
+passed ``top-all_classes``, which does no reads. On the same build
+``top-resume_damage`` stopped at its cycle watchdog, so that is its test now.
+Row m11 lets the read path take a status word that is not valid, and
+``top-all_classes`` fails.
 
 Row m23 ignores a power fault during a resume. It passed
 ``top-all_classes``, which never resumes, so its test is now
@@ -285,7 +294,7 @@ The other units stay out of CI for now:
 Unit     Extra builds  Why it is out
 ======== ============= ===================================================
 regs     6             m33 is waived
-fq       8             m09, m10 and m11 have not been run since the split
+fq       8             m10 has not been run since the split
 ckpt     4             m28 is waived
 resume   6             m03 is equivalent
 rdma     6             no row has been run since the split
