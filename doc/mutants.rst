@@ -228,8 +228,8 @@ fails.
 Row m09 never pops a channel's read queue after the last beat of a read. It
 passed ``top-all_classes``, which does no reads. On the same build
 ``top-resume_damage`` stopped at its cycle watchdog, so that is its test now.
-Row m11 lets the read path take a status word that is not valid, and
-``top-all_classes`` fails.
+Row m11 lets the read path take a status word that is not valid, and the
+``a_status_known`` assertion in ``psb_fq_read`` fires.
 
 Row m23 ignores a power fault during a resume. It passed
 ``top-all_classes``, which never resumes, so its test is now
