@@ -139,6 +139,8 @@ Result          Meaning
 killed          the test printed its FAIL line (an assertion and the cycle
                 watchdog count)
 survived        the test passed with the fault in place
+equivalent      not run, shown equal to the design (``settled.tsv``)
+waived          not run, waived with a reason (``settled.tsv``)
 build error     the compiler stopped, which is not a kill
 time-out        the wall-clock limit ran out, which is not a kill
 line gone       the old text is on no line, or on more than one
@@ -280,23 +282,26 @@ a test in ``make test``. Each top-level row costs one more build of the
 top-level testbench (5 to 20 minutes on an idle machine), and so does each
 test that appears for the first time, for its clean run. With four jobs the
 cost in minutes is about a quarter of the builds times that range.
-``MUTANT_UNITS`` now holds bchenc, bchdec, wcq and seq. The seq row m23 is
-killed by ``top-resume_stop`` and adds two top-level builds, the row and the
-clean run of that test. The bchenc, bchdec and wcq rows use the small unit
-testbenches and were last run before the split. regs left CI because its new
-row m33 is waived, and the script counts a waived or equivalent row as a
-survivor. That saves six top-level builds (its four rows and the clean runs
-of ``top-smoke_dump`` and ``top-regs_cases``), so the CI run gets shorter.
+``MUTANT_UNITS`` now holds bchenc, bchdec, wcq, seq and regs. The seq row
+m23 is killed by ``top-resume_stop`` and adds two top-level builds, the row
+and the clean run of that test. The regs rows m13, m26 and m29 add five, and
+the bchenc, bchdec and wcq rows use the small unit testbenches and were last
+run before the split.
+
+Rows shown equivalent or waived are listed in ``dv/mutants/settled.tsv``. The
+script does not run them, reports them as ``equivalent`` or ``waived`` and
+counts them as settled, and it stops when that file holds more than two
+waived rows. Their proofs and reasons are above.
 
 The other units stay out of CI for now:
 
 ======== ============= ===================================================
 Unit     Extra builds  Why it is out
 ======== ============= ===================================================
-regs     6             m33 is waived
 fq       8             m10 has not been run since the split
-ckpt     4             m28 is waived
-resume   6             m03 is equivalent
+ckpt     3             adds CI time (m08 and m20 killed, m28 waived)
+resume   5             adds CI time (m02, m14, m19 and m30 killed, m03
+                       equivalent)
 rdma     6             no row has been run since the split
 fence    2             m05 has not been run since the split
 pwrmon   2             m32 has not been run

@@ -16,6 +16,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+SETTLED = ROOT / "dv/mutants/settled.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 HEADER = """\
 # Deliberate test bugs. Each row is one fault applied only to a copy of rtl/
@@ -218,6 +219,18 @@ def read_table():
     return [dict(zip(COLUMNS, row)) for row in rows]
 
 
+def read_settled():
+    """Rows shown equivalent or waived: id to outcome, reasons in mutants.rst."""
+    if not SETTLED.exists():
+        return {}
+    pairs = [line.split("\t")[:2] for line in SETTLED.read_text().splitlines()
+             if line and not line.startswith("#")]
+    settled = {row_id: outcome for row_id, outcome in pairs}
+    if sum(outcome == "waived" for outcome in settled.values()) > 2:
+        raise SystemExit("more than two waived rows")
+    return settled
+
+
 def draw(args):
     rows = read_table()
     notes = TABLE.read_text().splitlines() if TABLE.exists() else []
@@ -378,18 +391,21 @@ def run(args):
         shadow(build / f"base_{test}", build / "source", args.link)
         return make(build / f"base_{test}", test, args.timeout)[0] == "survived"
 
-    tests = sorted({row["test"] for row in rows})
+    settled = read_settled()
+    tests = sorted({row["test"] for row in rows if row["id"] not in settled})
     baseline = dict(zip(tests, pool.map(clean, tests)))
     for test, passed in baseline.items():
         print(f"baseline {test}: {'PASS' if passed else 'FAIL'}")
 
     futures = {}
     for row in rows:
-        if baseline[row["test"]]:
+        if row["id"] not in settled and baseline[row["test"]]:
             futures[row["id"]] = pool.submit(run_row, row, build, args.timeout, args.link)
     results = []
     for row in rows:
-        if row["id"] in futures:
+        if row["id"] in settled:
+            result, seconds, note = settled[row["id"]], 0.0, "not run, see mutants.rst"
+        elif row["id"] in futures:
             result, seconds, note = futures[row["id"]].result()
         else:
             result, seconds, note = "not run", 0.0, "test fails on the clean design"
@@ -406,10 +422,12 @@ def run(args):
     kept.update({r["id"]: "\t".join(r[f] for f in fields) for r in results})
     table.write_text("\n".join(["\t".join(fields)] + [kept[k] for k in sorted(kept)]) + "\n")
     counts = {name: sum(r["result"] == name for r in results)
-              for name in ("killed", "survived", "build error", "time-out", "line gone", "not run")}
+              for name in ("killed", "equivalent", "waived", "survived", "build error",
+                           "time-out", "line gone", "not run")}
     print("mutants: " + ", ".join(f"{n} {name}" for name, n in counts.items()))
-    print(f"mutants: {'PASS' if counts['killed'] == len(results) else 'FAIL'}")
-    return 0 if counts["killed"] == len(results) else 1
+    passed = counts["killed"] + counts["equivalent"] + counts["waived"] == len(results)
+    print(f"mutants: {'PASS' if passed else 'FAIL'}")
+    return 0 if passed else 1
 
 
 def main():

@@ -1,6 +1,6 @@
 # Mutation check on copies of the RTL
 
-MUTANT_UNITS ?= bchenc bchdec wcq seq
+MUTANT_UNITS ?= bchenc bchdec wcq seq regs
 MUTANT_JOBS ?= 3
 MUTANT_TIMEOUT ?= 600
 
