@@ -1,10 +1,12 @@
 // Resume engine. At power-up firmware starts a scan of the dump area, and we
 // read trailers and pages through fq and the decoders, choose the newest
 // generation whose seal and pages all check out (or the one below it) and
-// leave its manifest in the scan window. The sequencer, the receive-side
-// checker and the memories sit in their own modules.
+// leave its manifest in the scan window. The sequencer, the pass 2 page
+// reads, one receive-side checker per decoder and the memories sit in their
+// own modules.
 module psb_resume
   import psb_pkg::*;
+  import psb_resume_pkg::*;
 #(
     parameter int CHANNELS  = 8,
     parameter int DIES      = 4,
@@ -59,64 +61,98 @@ module psb_resume
   localparam int CRC_ADDR_W = $clog2(MAX_PAGES / 2);
   localparam int UNPLACED_WORDS = (MAX_PAGES + BEAT_W - 1) / BEAT_W;
   localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1;
-  localparam int LIST_INDEX_W = 8;
 
-  // sequencer to checker
-  logic                              drain;
-  logic                              issue;
-  logic                              issue_full;
-  logic                              issue_seal;
-  logic        [          GEN_W-1:0] gen_min;
-  logic        [          GEN_W-1:0] gen_max;
-  logic        [          GEN_W-1:0] candidate;
-  logic                              check_idle;
+  // scan reads and page reads
+  logic                                                   drain;
+  logic                                                   scan_valid;
+  logic                                                   scan_ready;
+  read_req_t                                              scan_rreq;
+  logic                                                   scan_seal;
+  logic        [       DECODERS-1:0]                      issue;
+  logic                                                   issue_full;
+  logic                                                   issue_seal;
+  logic                                                   issue_page;
+  logic        [          GEN_W-1:0]                      gen_min;
+  logic        [          GEN_W-1:0]                      gen_max;
+  logic        [          GEN_W-1:0]                      candidate;
+  logic                                                   check_idle;
+  logic                                                   push;
+  logic                                                   push_ready;
+  logic        [                7:0]                      push_type;
+  logic                                                   pending;
+  logic                                                   fetch_empty;
+  logic                                                   walk_idle;
 
-  // verdicts
-  logic                              res_valid;
-  logic                              res_erased;
-  logic                              res_trailer_fail;
-  logic                              res_header_ok;
-  logic                              res_range_ok;
-  logic        [          GEN_W-1:0] res_generation;
-  logic        [          SEQ_W-1:0] res_seq;
-  logic        [                7:0] res_type;
-  logic        [                4:0] res_chunk_fails;
-  logic                              res_crc_match;
-  logic        [               31:0] res_crc;
-  logic                              res_seal_ok;
-  logic        [          SEQ_W-1:0] res_pages;
-  logic        [      SEQ_CNT_W-1:0] res_unplaced;
-  logic                              res_link_match;
-  logic                              res_link_earlier;
+  // verdicts of each decoder's checker
+  logic        [       DECODERS-1:0]                      lane_idle;
+  logic        [       DECODERS-1:0]                      lane_valid;
+  logic        [       DECODERS-1:0]                      lane_ready;
+  verdict_t    [       DECODERS-1:0]                      lane_res;
+  logic        [       DECODERS-1:0]                      scan_res_valid;
+  logic        [       DECODERS-1:0]                      page_res_valid;
+  logic        [       DECODERS-1:0]                      page_res_ready;
+  logic                                                   res_valid;
+  // the scan reads no page, so a page's CRC and link fields go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  verdict_t                                               res;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // shared chain links
+  links_t                                                 links_r;
+  logic        [       DECODERS-1:0]                      link_count_we;
+  logic        [       DECODERS-1:0][   LINK_COUNT_W-1:0] link_count;
+  logic        [       DECODERS-1:0]                      link_we;
+  logic        [       DECODERS-1:0][        LINK_IW-1:0] link_index;
+  logic        [       DECODERS-1:0][          SEQ_W-1:0] link_first;
+  logic        [       DECODERS-1:0][          GEN_W-1:0] link_generation;
 
   // seal records
-  logic                              crc_we;
-  logic        [     CRC_ADDR_W-1:0] crc_addr;
-  logic        [         BEAT_W-1:0] crc_data;
-  logic                              unplaced_we;
-  logic        [UNPLACED_ADDR_W-1:0] unplaced_addr;
-  logic        [         BEAT_W-1:0] unplaced_data;
+  logic        [       DECODERS-1:0]                      lane_crc_we;
+  logic        [       DECODERS-1:0][     CRC_ADDR_W-1:0] lane_crc_addr;
+  logic        [       DECODERS-1:0][         BEAT_W-1:0] lane_crc_data;
+  logic        [       DECODERS-1:0]                      lane_unplaced_we;
+  logic        [       DECODERS-1:0][UNPLACED_ADDR_W-1:0] lane_unplaced_addr;
+  logic        [       DECODERS-1:0][         BEAT_W-1:0] lane_unplaced_data;
+  logic                                                   crc_we;
+  logic        [     CRC_ADDR_W-1:0]                      crc_addr;
+  logic        [         BEAT_W-1:0]                      crc_data;
+  logic                                                   unplaced_we;
+  logic        [UNPLACED_ADDR_W-1:0]                      unplaced_addr;
+  logic        [         BEAT_W-1:0]                      unplaced_data;
 
   // scan list and page table
-  logic                              list_read;
-  logic        [   LIST_INDEX_W-1:0] list_index;
-  logic                              list_grant;
-  logic        [         CHAN_W-1:0] list_chan;
-  logic        [          DIE_W-1:0] list_die;
-  logic        [        BLOCK_W-1:0] list_block;
-  logic                              clear;
-  logic        [          SEQ_W-1:0] clear_count;
-  logic                              clear_busy;
-  logic                              lookup;
-  logic        [          SEQ_W-1:0] lookup_seq;
-  logic                              found;
-  logic                              unplaced;
-  logic        [               31:0] expected_crc;
-  logic                              record;
-  logic        [          SEQ_W-1:0] record_seq;
-  logic        [                2:0] record_type;
-  logic                              record_earlier;
-  flash_addr_t                       record_addr;
+  logic                                                   list_read;
+  logic        [   LIST_INDEX_W-1:0]                      list_index;
+  logic                                                   list_grant;
+  logic        [         CHAN_W-1:0]                      list_chan;
+  logic        [          DIE_W-1:0]                      list_die;
+  logic        [        BLOCK_W-1:0]                      list_block;
+  logic                                                   clear;
+  logic        [          SEQ_W-1:0]                      clear_count;
+  logic                                                   clear_busy;
+  logic                                                   lookup;
+  logic        [          SEQ_W-1:0]                      lookup_seq;
+  logic                                                   found;
+  logic                                                   unplaced;
+  logic        [               31:0]                      expected_crc;
+  logic                                                   seal_record;
+  logic        [          SEQ_W-1:0]                      seal_record_seq;
+  logic        [                2:0]                      seal_record_type;
+  logic                                                   seal_record_earlier;
+  flash_addr_t                                            seal_record_addr;
+  logic                                                   page_record;
+  logic        [          SEQ_W-1:0]                      page_record_seq;
+  logic        [                2:0]                      page_record_type;
+  logic                                                   page_record_earlier;
+  flash_addr_t                                            page_record_addr;
+  logic                                                   page_count;
+  logic                                                   page_conflict;
+  logic        [                4:0]                      page_chunk_fails;
+  logic                                                   record;
+  logic        [          SEQ_W-1:0]                      record_seq;
+  logic        [                2:0]                      record_type;
+  logic                                                   record_earlier;
+  flash_addr_t                                            record_addr;
 
   psb_resume_scan #(
       .CHANNELS(CHANNELS),
@@ -130,33 +166,39 @@ module psb_resume
       .o_done            (o_done),
       .o_busy            (o_busy),
       .o_drain           (drain),
-      .o_rreq_valid      (o_rreq_valid),
-      .i_rreq_ready      (i_rreq_ready),
-      .o_rreq            (o_rreq),
+      .o_rreq_valid      (scan_valid),
+      .i_rreq_ready      (scan_ready),
+      .o_rreq            (scan_rreq),
       .i_read_idle       (i_read_idle),
-      .o_issue           (issue),
-      .o_issue_full      (issue_full),
-      .o_issue_seal      (issue_seal),
+      .o_rreq_seal       (scan_seal),
       .o_gen_min         (gen_min),
       .o_gen_max         (gen_max),
       .o_candidate       (candidate),
       .i_check_idle      (check_idle),
       .i_res_valid       (res_valid),
-      .i_res_erased      (res_erased),
-      .i_res_trailer_fail(res_trailer_fail),
-      .i_res_header_ok   (res_header_ok),
-      .i_res_range_ok    (res_range_ok),
-      .i_res_generation  (res_generation),
-      .i_res_seq         (res_seq),
-      .i_res_type        (res_type),
-      .i_res_chunk_fails (res_chunk_fails),
-      .i_res_crc_match   (res_crc_match),
-      .i_res_crc         (res_crc),
-      .i_res_seal_ok     (res_seal_ok),
-      .i_res_pages       (res_pages),
-      .i_res_unplaced    (res_unplaced),
-      .i_res_link_match  (res_link_match),
-      .i_res_link_earlier(res_link_earlier),
+      .i_res_erased      (res.erased),
+      .i_res_trailer_fail(res.trailer_fail),
+      .i_res_header_ok   (res.header_ok),
+      .i_res_range_ok    (res.range_ok),
+      .i_res_generation  (res.generation),
+      .i_res_seq         (res.seq),
+      .i_res_type        (res.page_type),
+      .i_res_chunk_fails (res.chunk_fails),
+      .i_res_crc_match   (res.crc_match),
+      .i_res_seal_ok     (res.seal_ok),
+      .i_res_pages       (res.pages),
+      .i_res_unplaced    (res.unplaced),
+      .i_res_link_match  (res.link_match),
+      .o_push            (push),
+      .i_push_ready      (push_ready),
+      .o_push_type       (push_type),
+      .i_pending         (pending),
+      .i_fetch_empty     (fetch_empty),
+      .o_walk_idle       (walk_idle),
+      .i_page_record     (page_record),
+      .i_page_count      (page_count),
+      .i_page_conflict   (page_conflict),
+      .i_page_chunk_fails(page_chunk_fails),
       .o_list_read       (list_read),
       .o_list_index      (list_index),
       .i_list_grant      (list_grant),
@@ -170,12 +212,11 @@ module psb_resume
       .o_lookup_seq      (lookup_seq),
       .i_found           (found),
       .i_unplaced        (unplaced),
-      .i_expected_crc    (expected_crc),
-      .o_record          (record),
-      .o_record_seq      (record_seq),
-      .o_record_type     (record_type),
-      .o_record_earlier  (record_earlier),
-      .o_record_addr     (record_addr),
+      .o_record          (seal_record),
+      .o_record_seq      (seal_record_seq),
+      .o_record_type     (seal_record_type),
+      .o_record_earlier  (seal_record_earlier),
+      .o_record_addr     (seal_record_addr),
       .o_status          (o_status),
       .o_generation      (o_generation),
       .o_pages           (o_pages),
@@ -184,49 +225,141 @@ module psb_resume
       .o_newest_gen      (o_newest_gen)
   );
 
-  psb_resume_check #(
-      .DECODERS (DECODERS),
-      .MAX_PAGES(MAX_PAGES)
-  ) u_check (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_issue           (issue),
-      .i_issue_full      (issue_full),
-      .i_issue_seal      (issue_seal),
-      .i_drain           (drain),
-      .i_gen_min         (gen_min),
-      .i_gen_max         (gen_max),
-      .i_candidate       (candidate),
-      .i_msg_valid       (i_msg_valid),
-      .o_msg_ready       (o_msg_ready),
-      .i_msg_data        (i_msg_data),
-      .i_msg_last        (i_msg_last),
-      .i_msg_fail        (i_msg_fail),
-      .i_msg_nerr        (i_msg_nerr),
-      .o_idle            (check_idle),
-      .o_res_valid       (res_valid),
-      .o_res_erased      (res_erased),
-      .o_res_trailer_fail(res_trailer_fail),
-      .o_res_header_ok   (res_header_ok),
-      .o_res_range_ok    (res_range_ok),
-      .o_res_generation  (res_generation),
-      .o_res_seq         (res_seq),
-      .o_res_type        (res_type),
-      .o_res_chunk_fails (res_chunk_fails),
-      .o_res_crc_match   (res_crc_match),
-      .o_res_crc         (res_crc),
-      .o_res_seal_ok     (res_seal_ok),
-      .o_res_pages       (res_pages),
-      .o_res_unplaced    (res_unplaced),
-      .o_res_link_match  (res_link_match),
-      .o_res_link_earlier(res_link_earlier),
-      .o_crc_we          (crc_we),
-      .o_crc_addr        (crc_addr),
-      .o_crc_data        (crc_data),
-      .o_unplaced_we     (unplaced_we),
-      .o_unplaced_addr   (unplaced_addr),
-      .o_unplaced_data   (unplaced_data)
+  psb_resume_fetch #(
+      .DECODERS(DECODERS)
+  ) u_fetch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_drain         (drain),
+      .i_walk_idle     (walk_idle),
+      .i_scan_valid    (scan_valid),
+      .o_scan_ready    (scan_ready),
+      .i_scan_rreq     (scan_rreq),
+      .i_scan_seal     (scan_seal),
+      .o_rreq_valid    (o_rreq_valid),
+      .i_rreq_ready    (i_rreq_ready),
+      .o_rreq          (o_rreq),
+      .o_issue         (issue),
+      .o_issue_full    (issue_full),
+      .o_issue_seal    (issue_seal),
+      .o_issue_page    (issue_page),
+      .i_push          (push),
+      .o_push_ready    (push_ready),
+      .i_push_addr     (scan_rreq.addr),
+      .i_push_seq      (lookup_seq),
+      .i_push_type     (push_type),
+      .i_push_crc      (expected_crc),
+      .i_pending_seq   (lookup_seq),
+      .o_pending       (pending),
+      .o_empty         (fetch_empty),
+      .i_res_valid     (page_res_valid),
+      .o_res_ready     (page_res_ready),
+      .i_res           (lane_res),
+      .o_record        (page_record),
+      .o_record_seq    (page_record_seq),
+      .o_record_type   (page_record_type),
+      .o_record_earlier(page_record_earlier),
+      .o_record_addr   (page_record_addr),
+      .o_count         (page_count),
+      .o_conflict      (page_conflict),
+      .o_chunk_fails   (page_chunk_fails)
   );
+
+  // One checker per decoder
+  for (genvar lane = 0; lane < DECODERS; lane++) begin : g_lane
+    psb_resume_check #(
+        .MAX_PAGES(MAX_PAGES)
+    ) u_check (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_issue          (issue[lane]),
+        .i_issue_full     (issue_full),
+        .i_issue_seal     (issue_seal),
+        .i_issue_page     (issue_page),
+        .i_drain          (drain),
+        .i_gen_min        (gen_min),
+        .i_gen_max        (gen_max),
+        .i_candidate      (candidate),
+        .i_links          (links_r),
+        .o_link_count_we  (link_count_we[lane]),
+        .o_link_count     (link_count[lane]),
+        .o_link_we        (link_we[lane]),
+        .o_link_index     (link_index[lane]),
+        .o_link_first     (link_first[lane]),
+        .o_link_generation(link_generation[lane]),
+        .i_msg_valid      (i_msg_valid[lane]),
+        .o_msg_ready      (o_msg_ready[lane]),
+        .i_msg_data       (i_msg_data[lane]),
+        .i_msg_last       (i_msg_last[lane]),
+        .i_msg_fail       (i_msg_fail[lane]),
+        .i_msg_nerr       (i_msg_nerr[lane]),
+        .o_idle           (lane_idle[lane]),
+        .o_res_valid      (lane_valid[lane]),
+        .i_res_ready      (lane_ready[lane]),
+        .o_res            (lane_res[lane]),
+        .o_crc_we         (lane_crc_we[lane]),
+        .o_crc_addr       (lane_crc_addr[lane]),
+        .o_crc_data       (lane_crc_data[lane]),
+        .o_unplaced_we    (lane_unplaced_we[lane]),
+        .o_unplaced_addr  (lane_unplaced_addr[lane]),
+        .o_unplaced_data  (lane_unplaced_data[lane])
+    );
+
+    // page verdicts go to fetch, the scan's own are always taken
+    assign scan_res_valid[lane] = lane_valid[lane] && !lane_res[lane].page;
+    assign page_res_valid[lane] = lane_valid[lane] && lane_res[lane].page;
+    assign lane_ready[lane] = !lane_res[lane].page || page_res_ready[lane] || drain;
+  end
+
+  assign check_idle = &lane_idle;
+
+  // Scan verdicts and seal writes come from one read at a time
+  always_comb begin
+    res_valid     = 1'b0;
+    res           = lane_res[0];
+    crc_we        = 1'b0;
+    crc_addr      = lane_crc_addr[0];
+    crc_data      = lane_crc_data[0];
+    unplaced_we   = 1'b0;
+    unplaced_addr = lane_unplaced_addr[0];
+    unplaced_data = lane_unplaced_data[0];
+    for (int lane = 0; lane < DECODERS; lane++) begin
+      if (scan_res_valid[lane]) begin
+        res_valid = 1'b1;
+        res       = lane_res[lane];
+      end
+      if (lane_crc_we[lane]) begin
+        crc_we   = 1'b1;
+        crc_addr = lane_crc_addr[lane];
+        crc_data = lane_crc_data[lane];
+      end
+      if (lane_unplaced_we[lane]) begin
+        unplaced_we   = 1'b1;
+        unplaced_addr = lane_unplaced_addr[lane];
+        unplaced_data = lane_unplaced_data[lane];
+      end
+    end
+  end
+
+  // Links of the last seal read
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < DECODERS; lane++) begin
+      if (link_count_we[lane]) begin
+        links_r.count <= link_count[lane];
+      end
+      if (link_we[lane]) begin
+        links_r.first[link_index[lane]]      <= link_first[lane];
+        links_r.generation[link_index[lane]] <= link_generation[lane];
+      end
+    end
+  end
+
+  // Page table port, a page verdict or the seal entry
+  assign record         = page_record || seal_record;
+  assign record_seq     = page_record ? page_record_seq : seal_record_seq;
+  assign record_type    = page_record ? page_record_type : seal_record_type;
+  assign record_earlier = page_record ? page_record_earlier : seal_record_earlier;
+  assign record_addr    = page_record ? page_record_addr : seal_record_addr;
 
   psb_resume_table #(
       .MAX_PAGES(MAX_PAGES)
@@ -293,6 +426,31 @@ module psb_resume
   a_events_own :
   assert property (p_events_own)
   else $error("psb_resume drove an event bit it does not own");
+
+  // one scan read at a time, so one scan verdict and one seal stream
+  property p_one_scan_verdict;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        scan_res_valid
+    ) && $onehot0(
+        lane_crc_we
+    ) && $onehot0(
+        lane_unplaced_we
+    ) && $onehot0(
+        link_we
+    ) && $onehot0(
+        link_count_we
+    );
+  endproperty
+  a_one_scan_verdict :
+  assert property (p_one_scan_verdict)
+  else $error("psb_resume scan verdicts or seal writes from two decoders at once");
+
+  property p_record_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) !(page_record && seal_record);
+  endproperty
+  a_record_alone :
+  assert property (p_record_alone)
+  else $error("psb_resume page record and seal entry in the same cycle");
 `endif
 
 endmodule

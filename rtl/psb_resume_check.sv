@@ -1,20 +1,20 @@
-// Receive side of the resume engine. We take the message beats of each read
-// from the decoder whose turn it is, run the payload and header CRCs as the
-// beats stream past, count the zero bits of a trailer for the erased test and
-// pick the page CRC list, not-placed bits and chain links out of a seal
-// payload. The links of the last seal read also tell each later trailer which
+// Receive side of the resume engine, one per decoder. We take the message
+// beats of the decoder's reads in the order they were issued to it, run the
+// payload and header CRCs as the beats stream past, count the zero bits of a
+// trailer for the erased test and pick the page CRC list, not-placed bits and
+// chain links out of a seal payload. The links of the last seal read, kept
+// outside and shared by every checker, tell each later trailer which
 // generation its sequence number must carry. Each read ends in one verdict,
-// three cycles after its last beat.
+// three cycles after its last beat, held until it is taken.
 module psb_resume_check
   import psb_pkg::*;
   import psb_crc_pkg::*;
+  import psb_resume_pkg::*;
 #(
-    parameter  int DECODERS        = 1,
     // the build's page limit, which hides the package's widest-build value
     /* verilator lint_off VARHIDDEN */
     parameter  int MAX_PAGES       = 768,
     /* verilator lint_on VARHIDDEN */
-    localparam int DECODER_W       = (DECODERS > 1) ? $clog2(DECODERS) : 1,
     localparam int CRC_WORDS       = MAX_PAGES / 2,
     localparam int CRC_ADDR_W      = $clog2(CRC_WORDS),
     localparam int UNPLACED_WORDS  = (MAX_PAGES + BEAT_W - 1) / BEAT_W,
@@ -23,10 +23,11 @@ module psb_resume_check
     input logic i_clk,
     input logic i_rst_n,
 
-    // read handed to fq
+    // read handed to fq for this decoder
     input logic i_issue,
     input logic i_issue_full,
     input logic i_issue_seal,
+    input logic i_issue_page,
     input logic i_drain,
 
     // header and seal checks
@@ -34,35 +35,31 @@ module psb_resume_check
     input logic [GEN_W-1:0] i_gen_max,
     input logic [GEN_W-1:0] i_candidate,
 
-    // decoder outputs; the corrected bit count is not used
-    input  logic [DECODERS-1:0]             i_msg_valid,
-    output logic [DECODERS-1:0]             o_msg_ready,
-    input  logic [DECODERS-1:0][BEAT_W-1:0] i_msg_data,
-    input  logic [DECODERS-1:0]             i_msg_last,
-    input  logic [DECODERS-1:0]             i_msg_fail,
+    // shared chain links and the writes of a seal read here
+    input  links_t                    i_links,
+    output logic                      o_link_count_we,
+    output logic   [LINK_COUNT_W-1:0] o_link_count,
+    output logic                      o_link_we,
+    output logic   [     LINK_IW-1:0] o_link_index,
+    output logic   [       SEQ_W-1:0] o_link_first,
+    output logic   [       GEN_W-1:0] o_link_generation,
+
+    // decoder output; the corrected bit count is not used
+    input  logic              i_msg_valid,
+    output logic              o_msg_ready,
+    input  logic [BEAT_W-1:0] i_msg_data,
+    input  logic              i_msg_last,
+    input  logic              i_msg_fail,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [DECODERS-1:0][       7:0] i_msg_nerr,
+    input  logic [       7:0] i_msg_nerr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic o_idle,
 
     // verdict of one read
-    output logic                 o_res_valid,
-    output logic                 o_res_erased,
-    output logic                 o_res_trailer_fail,
-    output logic                 o_res_header_ok,
-    output logic                 o_res_range_ok,
-    output logic [    GEN_W-1:0] o_res_generation,
-    output logic [    SEQ_W-1:0] o_res_seq,
-    output logic [          7:0] o_res_type,
-    output logic [          4:0] o_res_chunk_fails,
-    output logic                 o_res_crc_match,
-    output logic [         31:0] o_res_crc,
-    output logic                 o_res_seal_ok,
-    output logic [    SEQ_W-1:0] o_res_pages,
-    output logic [SEQ_CNT_W-1:0] o_res_unplaced,
-    output logic                 o_res_link_match,
-    output logic                 o_res_link_earlier,
+    output logic     o_res_valid,
+    input  logic     i_res_ready,
+    output verdict_t o_res,
 
     // seal records for the tables
     output logic                       o_crc_we,
@@ -75,12 +72,17 @@ module psb_resume_check
 
   localparam int WORD_W = $clog2(PAYLOAD_BEATS);
   localparam int OUTSTANDING_W = 6;
+  localparam int READS = 4;
   localparam int ERASED_ZEROS = 16;
   localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
   localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
-  localparam int LINK_IW = $clog2(CHAIN_LINKS);
-  localparam int LINK_COUNT_W = LINK_IW + 1;
   localparam int LINK_COUNT_LSB = 35;
+
+  typedef struct packed {
+    logic full;
+    logic seal;
+    logic page;
+  } read_t;
 
   function automatic logic [6:0] count_ones(logic [BEAT_W-1:0] word);
     logic [7:0][3:0] byte_count;
@@ -110,41 +112,49 @@ module psb_resume_check
     return (BEAT_W'(1) << left[5:0]) - BEAT_W'(1);
   endfunction
 
-  // receive position
-  logic [DECODER_W-1:0] decoder_r;
-  logic [DECODER_W-1:0] decoder_nxt;
-  logic active_r;
-  logic active_nxt;
+  // reads issued to this decoder, oldest first
+  read_t issue_read;
+  logic reads_push_ready;
+  logic active;
+  read_t head;
   logic full_r;
-  logic full_nxt;
   logic seal_r;
-  logic seal_nxt;
+  read_t s1_read_r;
+  // a read's length is not needed past its last beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_t finish_read_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // receive position
   logic [4:0] codeword_r;
   logic [4:0] codeword_nxt;
   logic [PAGE_BEAT_W-1:0] beat_r;
   logic [PAGE_BEAT_W-1:0] beat_nxt;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [OUTSTANDING_W-1:0] outstanding_nxt;
+  logic held;
   logic take;
   logic take_last;
   logic take_final;
-  logic [BEAT_W-1:0] take_data;
-  logic [DECODERS-1:0] last_taken;
-  logic [OUTSTANDING_W-1:0] lasts;
 
   // registered beat
   logic s1_valid_r;
   logic [BEAT_W-1:0] s1_data_r;
+  logic s1_first_r;
   logic s1_last_r;
   logic s1_fail_r;
   logic s1_final_r;
   logic s1_payload_r;
   logic [WORD_W-1:0] s1_word_r;
+  logic s1_start;
 
   // running checks
   logic [31:0] payload_crc_r;
+  logic [31:0] payload_crc_base;
   logic [31:0] header_crc_r;
+  logic [31:0] header_crc_base;
   logic [ZERO_COUNT_W-1:0] zeros_r;
+  logic [ZERO_COUNT_W-1:0] zeros_base;
   logic [4:0] chunk_fails_r;
   logic trailer_fail_r;
   logic [BEAT_W-1:0] word0_r;
@@ -158,11 +168,6 @@ module psb_resume_check
   logic [BEAT_W-1:0] count_word_r;
   logic [SEQ_CNT_W-1:0] unplaced_r;
   logic finish_r;
-
-  // chain links of the last seal read
-  logic [LINK_COUNT_W-1:0] link_count_r;
-  logic [CHAIN_LINKS-1:0][SEQ_W-1:0] link_first_r;
-  logic [CHAIN_LINKS-1:0][GEN_W-1:0] link_gen_r;
   logic links_ok_r;
   logic [LINK_IW-1:0] link_pick;
   logic [LINK_IW-1:0] link_pick_r;
@@ -186,36 +191,42 @@ module psb_resume_check
   logic [LINK_COUNT_W-1:0] s1_link_count;
   logic link_ok;
 
-  // Decoder rotation
-  // We take beats only from the decoder serving the read in flight. While
-  // draining after a stop every decoder is emptied, whatever its turn.
-  always_comb begin
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      o_msg_ready[decoder] = i_rst_n && (i_drain || (DECODER_W'(decoder) == decoder_r));
-      last_taken[decoder]  = i_msg_valid[decoder] && o_msg_ready[decoder] && i_msg_last[decoder];
-    end
-  end
+  // Reads in issue order
+  assign issue_read = '{full: i_issue_full, seal: i_issue_seal, page: i_issue_page};
 
-  always_comb begin
-    lasts = '0;
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      lasts = lasts + OUTSTANDING_W'(last_taken[decoder]);
-    end
-  end
+  psb_fifo #(
+      .WIDTH($bits(read_t)),
+      .DEPTH(READS)
+  ) u_reads (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_issue),
+      .o_push_ready(reads_push_ready),
+      .i_push_data (issue_read),
+      .o_pop_valid (active),
+      .i_pop_ready (take_final),
+      .o_pop_data  (head),
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
-  assign take = i_msg_valid[decoder_r] && o_msg_ready[decoder_r];
-  assign take_data = i_msg_data[decoder_r];
-  assign take_last = take && i_msg_last[decoder_r];
+  assign full_r = head.full;
+  assign seal_r = head.seal;
+
+  // Beats stop while a verdict waits to be taken. A read is at least 16
+  // beats long, so the next verdict never catches up with a held one. While
+  // draining after a stop, verdicts are always taken.
+  assign held = o_res_valid && !i_res_ready;
+  assign o_msg_ready = i_rst_n && active && !held;
+  assign take = i_msg_valid && o_msg_ready;
+  assign take_last = take && i_msg_last;
   assign take_final = take_last && (codeword_r == (full_r ? 5'(CHUNKS) : 5'd0));
 
   always_comb begin
-    decoder_nxt     = decoder_r;
-    active_nxt      = active_r;
-    full_nxt        = full_r;
-    seal_nxt        = seal_r;
     codeword_nxt    = codeword_r;
     beat_nxt        = beat_r;
-    outstanding_nxt = outstanding_r - lasts;
+    outstanding_nxt = outstanding_r - OUTSTANDING_W'(take_last);
 
     if (take) begin
       beat_nxt = beat_r + 1'b1;
@@ -224,22 +235,17 @@ module psb_resume_check
       codeword_nxt = codeword_r + 1'b1;
     end
     if (take_final) begin
-      active_nxt   = 1'b0;
       beat_nxt     = '0;
       codeword_nxt = '0;
-      decoder_nxt  = (32'(decoder_r) == DECODERS - 1) ? '0 : decoder_r + 1'b1;
     end
 
     if (i_issue) begin
-      active_nxt = 1'b1;
-      full_nxt = i_issue_full;
-      seal_nxt = i_issue_seal;
       outstanding_nxt = outstanding_nxt + (i_issue_full ? OUTSTANDING_W'(CHUNKS + 1) :
           OUTSTANDING_W'(1));
     end
   end
 
-  // idle once the last verdict is out, so a stop never leaves one behind
+  // idle once the last verdict is taken, so a stop never leaves one behind
   assign o_idle = (outstanding_r == '0) && !s1_valid_r && !finish_r && !o_res_valid;
 
   // Beat register
@@ -247,20 +253,28 @@ module psb_resume_check
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= take && active_r;
+      s1_valid_r <= take;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      s1_data_r    <= take_data;
-      s1_last_r    <= i_msg_last[decoder_r];
-      s1_fail_r    <= i_msg_fail[decoder_r];
+      s1_data_r    <= i_msg_data;
+      s1_first_r   <= (beat_r == '0) && (codeword_r == '0);
+      s1_last_r    <= i_msg_last;
+      s1_fail_r    <= i_msg_fail;
       s1_final_r   <= take_final;
       s1_payload_r <= full_r && !beat_r[PAGE_BEAT_W-1];
       s1_word_r    <= beat_r[WORD_W-1:0];
     end
   end
+
+  // The first beat of a read starts every running check afresh, because the
+  // next read can follow the last one without a gap.
+  assign s1_start = s1_valid_r && s1_first_r;
+  assign payload_crc_base = s1_start ? CRC32C_INIT : payload_crc_r;
+  assign header_crc_base = s1_start ? CRC32C_INIT : header_crc_r;
+  assign zeros_base = s1_start ? '0 : zeros_r;
 
   // Seal payload positions
   assign s1_header_word = s1_word_r & WORD_W'(TRAILER_MSG_BEATS - 1);
@@ -284,19 +298,28 @@ module psb_resume_check
     if (s1_link == '0) begin
       link_ok = link_ok && (s1_data_r[31:0] == '0);
     end else begin
-      link_ok = link_ok && (s1_data_r[31:0] > 32'(link_first_r[s1_link-1'b1])) &&
-          (s1_data_r[63:32] > link_gen_r[s1_link-1'b1]);
+      link_ok = link_ok && (s1_data_r[31:0] > 32'(i_links.first[s1_link-1'b1])) &&
+          (s1_data_r[63:32] > i_links.generation[s1_link-1'b1]);
     end
-    if (LINK_COUNT_W'(s1_link) + 1'b1 == link_count_r) begin
+    if (LINK_COUNT_W'(s1_link) + 1'b1 == i_links.count) begin
       link_ok = link_ok && (s1_data_r[63:32] == i_candidate);
     end
   end
+
+  // Link writes of a seal, taken into the shared links a cycle later
+  assign o_link_count_we = s1_valid_r && s1_payload_r && seal_r &&
+      (s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1));
+  assign o_link_count = s1_link_count;
+  assign o_link_we = s1_valid_r && s1_in_links;
+  assign o_link_index = s1_link;
+  assign o_link_first = s1_data_r[SEQ_W-1:0];
+  assign o_link_generation = s1_data_r[63:32];
 
   // link of a trailer's sequence number, the last one starting at or below it
   always_comb begin
     link_pick = '0;
     for (int link = 1; link < CHAIN_LINKS; link++) begin
-      if (LINK_COUNT_W'(link) < link_count_r && link_first_r[link] <= seq_r) begin
+      if (LINK_COUNT_W'(link) < i_links.count && i_links.first[link] <= seq_r) begin
         link_pick = LINK_IW'(link);
       end
     end
@@ -304,50 +327,47 @@ module psb_resume_check
 
   // Running checks
   always_ff @(posedge i_clk) begin
-    if (i_issue) begin
-      payload_crc_r  <= CRC32C_INIT;
-      header_crc_r   <= CRC32C_INIT;
-      zeros_r        <= '0;
+    if (s1_start) begin
       chunk_fails_r  <= '0;
       trailer_fail_r <= 1'b0;
       seal_head_ok_r <= 1'b0;
       seal_pages_r   <= '1;
       unplaced_r     <= '0;
       links_ok_r     <= 1'b1;
-    end else begin
-      if (s1_valid_r && s1_payload_r) begin
-        payload_crc_r <= crc32c_beat(payload_crc_r, s1_data_r);
-        if (s1_last_r && s1_fail_r) begin
-          chunk_fails_r <= chunk_fails_r + 1'b1;
-        end
-        if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER)) begin
-          seal_head_ok_r <= (s1_data_r[31:0] == SEAL_MAGIC) && (s1_data_r[63:32] == i_candidate);
-        end
-        if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
-          seal_pages_r <= s1_data_r[31:0];
-          link_count_r <= s1_link_count;
-          if (s1_link_count == '0 || 32'(s1_link_count) > CHAIN_LINKS) links_ok_r <= 1'b0;
-        end
-        if (s1_in_links) begin
-          link_first_r[s1_link] <= s1_data_r[SEQ_W-1:0];
-          link_gen_r[s1_link]   <= s1_data_r[63:32];
-          if (LINK_COUNT_W'(s1_link) < link_count_r && !link_ok) links_ok_r <= 1'b0;
-        end
-      end
+    end
 
-      if (s1_valid_r && !s1_payload_r) begin
-        zeros_r <= zeros_r + ZERO_COUNT_W'(7'(BEAT_W) - count_ones(s1_data_r));
-        if (s1_header_word != WORD_W'(HEADER_CRC_WORD)) begin
-          header_crc_r <= crc32c_beat(header_crc_r, s1_data_r);
-        end
-        if (s1_last_r) begin
-          trailer_fail_r <= s1_fail_r;
-        end
+    if (s1_valid_r && s1_payload_r) begin
+      payload_crc_r <= crc32c_beat(payload_crc_base, s1_data_r);
+      if (s1_last_r && s1_fail_r) begin
+        chunk_fails_r <= chunk_fails_r + 1'b1;
       end
+      if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER)) begin
+        seal_head_ok_r <= (s1_data_r[31:0] == SEAL_MAGIC) && (s1_data_r[63:32] == i_candidate);
+      end
+      if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
+        seal_pages_r <= s1_data_r[31:0];
+        if (s1_link_count == '0 || 32'(s1_link_count) > CHAIN_LINKS) links_ok_r <= 1'b0;
+      end
+      if (s1_in_links) begin
+        if (LINK_COUNT_W'(s1_link) < i_links.count && !link_ok) links_ok_r <= 1'b0;
+      end
+    end
 
-      if (count_pending_r) begin
-        unplaced_r <= unplaced_r + SEQ_CNT_W'(count_ones(count_word_r));
+    if (s1_valid_r && !s1_payload_r) begin
+      zeros_r <= zeros_base + ZERO_COUNT_W'(7'(BEAT_W) - count_ones(s1_data_r));
+      if (s1_header_word != WORD_W'(HEADER_CRC_WORD)) begin
+        header_crc_r <= crc32c_beat(header_crc_base, s1_data_r);
       end
+      if (s1_last_r) begin
+        trailer_fail_r <= s1_fail_r;
+      end
+    end else if (s1_start) begin
+      zeros_r      <= '0;
+      header_crc_r <= CRC32C_INIT;
+    end
+
+    if (count_pending_r) begin
+      unplaced_r <= unplaced_r + SEQ_CNT_W'(count_ones(count_word_r));
     end
   end
 
@@ -392,33 +412,37 @@ module psb_resume_check
   assign seal_ok = seal_head_ok_r && links_ok_r && (seal_pages_r < 32'(MAX_PAGES)) &&
       (seal_pages_r[SEQ_W-1:0] == seq);
 
+  // The read's kind leaves the queue with its final beat, so it is carried
+  // along to the verdict.
+  always_ff @(posedge i_clk) begin
+    if (take_final) s1_read_r <= head;
+    if (s1_valid_r && s1_final_r) finish_read_r <= s1_read_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (finish_r) begin
-      o_res_erased       <= trailer_fail_r && (zeros_r <= ZERO_COUNT_W'(ERASED_ZEROS));
-      o_res_trailer_fail <= trailer_fail_r;
-      o_res_header_ok    <= !trailer_fail_r && magic_ok && header_crc_ok_r;
-      o_res_range_ok     <= range_ok;
-      o_res_generation   <= generation;
-      o_res_seq          <= seq;
-      o_res_type         <= page_type;
-      o_res_chunk_fails  <= chunk_fails_r;
-      o_res_crc_match    <= payload_crc_ok_r;
-      o_res_crc          <= crc32c_final(payload_crc_r);
-      o_res_seal_ok      <= seal_ok;
-      o_res_pages        <= seal_pages_r[SEQ_W-1:0];
-      o_res_unplaced     <= unplaced_r;
-      o_res_link_match   <= generation == link_gen_r[link_pick_r];
-      o_res_link_earlier <= LINK_COUNT_W'(link_pick_r) + 1'b1 != link_count_r;
+      o_res.page         <= finish_read_r.page;
+      o_res.erased       <= trailer_fail_r && (zeros_r <= ZERO_COUNT_W'(ERASED_ZEROS));
+      o_res.trailer_fail <= trailer_fail_r;
+      o_res.header_ok    <= !trailer_fail_r && magic_ok && header_crc_ok_r;
+      o_res.range_ok     <= range_ok;
+      o_res.generation   <= generation;
+      o_res.seq          <= seq;
+      o_res.page_type    <= page_type;
+      o_res.chunk_fails  <= chunk_fails_r;
+      o_res.crc_match    <= payload_crc_ok_r;
+      o_res.crc          <= crc32c_final(payload_crc_r);
+      o_res.seal_ok      <= seal_ok;
+      o_res.pages        <= seal_pages_r[SEQ_W-1:0];
+      o_res.unplaced     <= unplaced_r;
+      o_res.link_match   <= generation == i_links.generation[link_pick_r];
+      o_res.link_earlier <= LINK_COUNT_W'(link_pick_r) + 1'b1 != i_links.count;
     end
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      decoder_r       <= '0;
-      active_r        <= 1'b0;
-      full_r          <= 1'b0;
-      seal_r          <= 1'b0;
       codeword_r      <= '0;
       beat_r          <= '0;
       outstanding_r   <= '0;
@@ -428,16 +452,12 @@ module psb_resume_check
       o_crc_we        <= 1'b0;
       o_unplaced_we   <= 1'b0;
     end else begin
-      decoder_r       <= decoder_nxt;
-      active_r        <= active_nxt;
-      full_r          <= full_nxt;
-      seal_r          <= seal_nxt;
       codeword_r      <= codeword_nxt;
       beat_r          <= beat_nxt;
       outstanding_r   <= outstanding_nxt;
       count_pending_r <= s1_valid_r && s1_in_unplaced;
       finish_r        <= s1_valid_r && s1_final_r;
-      o_res_valid     <= finish_r;
+      o_res_valid     <= finish_r || held;
       o_crc_we        <= s1_valid_r && s1_in_crc_list;
       o_unplaced_we   <= s1_valid_r && s1_in_unplaced;
     end
@@ -445,46 +465,53 @@ module psb_resume_check
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |-> (o_msg_ready == '0);
+    @(posedge i_clk) !i_rst_n |-> !o_msg_ready;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_resume_check ready high in reset");
 
-  // one read at a time, and only after the previous verdict is out
-  property p_one_in_flight;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue |->
-        !active_r && !s1_valid_r && !finish_r && !count_pending_r;
+  property p_reads_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> reads_push_ready;
   endproperty
-  a_one_in_flight :
-  assert property (p_one_in_flight)
-  else $error("psb_resume_check read issued while another is in flight");
+  a_reads_room :
+  assert property (p_reads_room)
+  else $error("psb_resume_check more reads issued than its queue holds");
 
   property p_received_within_issued;
-    @(posedge i_clk) disable iff (!i_rst_n) lasts <= outstanding_r;
+    @(posedge i_clk) disable iff (!i_rst_n) take_last |-> outstanding_r != '0;
   endproperty
   a_received_within_issued :
   assert property (p_received_within_issued)
   else $error("psb_resume_check more codewords received than issued");
 
-  // data shows up only on the decoder whose turn it is
-  property p_rotation;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_msg_valid & ~(DECODERS'(1) << decoder_r)) == '0;
-  endproperty
-  a_rotation :
-  assert property (p_rotation)
-  else $error("psb_resume_check message beat on a decoder out of turn");
-
   property p_beats_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) take |-> active_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> active;
   endproperty
   a_beats_expected :
   assert property (p_beats_expected)
   else $error("psb_resume_check message beat with no read in flight");
 
+  // a held verdict is never overwritten
+  property p_verdict_held;
+    @(posedge i_clk) disable iff (!i_rst_n) held |-> !finish_r && $stable(
+        o_res
+    );
+  endproperty
+  a_verdict_held :
+  assert property (p_verdict_held)
+  else $error("psb_resume_check verdict replaced before it was taken");
+
+  property p_drain_takes;
+    @(posedge i_clk) disable iff (!i_rst_n) i_drain && o_res_valid |-> i_res_ready;
+  endproperty
+  a_drain_takes :
+  assert property (p_drain_takes)
+  else $error("psb_resume_check verdict held while draining");
+
   // codeword ends fall where the page format puts them
   property p_last_placed;
-    @(posedge i_clk) disable iff (!i_rst_n) take |-> i_msg_last[decoder_r] == (full_r &&
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> i_msg_last == (full_r &&
         !beat_r[PAGE_BEAT_W-1] ? (beat_r[6:0] == 7'(CHUNK_BEATS - 1)) :
         (beat_r[3:0] == 4'(TRAILER_MSG_BEATS - 1)));
   endproperty
@@ -503,19 +530,20 @@ module psb_resume_check
 
   // a seal that passes carries one to four links
   property p_seal_links;
-    @(posedge i_clk) disable iff (!i_rst_n) finish_r && seal_r && seal_ok |->
-        link_count_r != '0 && 32'(link_count_r) <= CHAIN_LINKS;
+    @(posedge i_clk) disable iff (!i_rst_n) finish_r && finish_read_r.seal && seal_ok |->
+        i_links.count != '0 && 32'(i_links.count) <= CHAIN_LINKS;
   endproperty
   a_seal_links :
   assert property (p_seal_links)
-  else $error("psb_resume_check seal with %0d links passed", link_count_r);
+  else $error("psb_resume_check seal with %0d links passed", i_links.count);
 
+  // a page read and a scan read behind it, at most
   property p_outstanding_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= CHUNKS + 1;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= 2 * (CHUNKS + 1);
   endproperty
   a_outstanding_bound :
   assert property (p_outstanding_bound)
-  else $error("psb_resume_check outstanding codewords above one page");
+  else $error("psb_resume_check outstanding codewords above two pages");
 `endif
 
 endmodule

@@ -36,4 +36,38 @@ package psb_resume_pkg;
     CNT_CHUNK_FAIL  = 7
   } counter_e;
 
+  // pass 2 page reads waiting or in flight
+  localparam int FETCH_SLOTS = 8;
+  localparam int FETCH_SLOT_W = $clog2(FETCH_SLOTS);
+
+  // chain links of the last seal read
+  localparam int LINK_IW = $clog2(CHAIN_LINKS);
+  localparam int LINK_COUNT_W = LINK_IW + 1;
+
+  typedef struct packed {
+    logic [LINK_COUNT_W-1:0]           count;
+    logic [CHAIN_LINKS-1:0][SEQ_W-1:0] first;
+    logic [CHAIN_LINKS-1:0][GEN_W-1:0] generation;
+  } links_t;
+
+  // verdict of one read, from the checker of its decoder
+  typedef struct packed {
+    logic                 page;
+    logic                 erased;
+    logic                 trailer_fail;
+    logic                 header_ok;
+    logic                 range_ok;
+    logic [GEN_W-1:0]     generation;
+    logic [SEQ_W-1:0]     seq;
+    logic [7:0]           page_type;
+    logic [4:0]           chunk_fails;
+    logic                 crc_match;
+    logic [31:0]          crc;
+    logic                 seal_ok;
+    logic [SEQ_W-1:0]     pages;
+    logic [SEQ_CNT_W-1:0] unplaced;
+    logic                 link_match;
+    logic                 link_earlier;
+  } verdict_t;
+
 endpackage

@@ -1,10 +1,11 @@
 // Pass sequencer of the resume engine. Pass 1 reads every trailer of the scan
 // list, and psb_resume_newest keeps the newest generation G with up to four
-// seal copies each for G and G - 1. A candidate's seal copies are then read in full until one
-// checks out, the page table is cleared and pass 2 reads in full every page
-// whose trailer carries the generation that the seal's links give for its
-// sequence number, with one fallback from G to G - 1. We keep one read in flight
-// and, after a stop, wait for every codeword already asked for to come back.
+// seal copies each for G and G - 1. A candidate's seal copies are then read in
+// full until one checks out, the page table is cleared and pass 2 walks the
+// trailers again, handing psb_resume_fetch every page whose trailer carries
+// the generation that the seal's links give for its sequence number, with one
+// fallback from G to G - 1. We keep one read of our own in flight and, after a
+// stop, wait for every codeword already asked for to come back.
 module psb_resume_scan
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -32,10 +33,8 @@ module psb_resume_scan
     output read_req_t o_rreq,
     input  logic      i_read_idle,
 
-    // checker
-    output logic                 o_issue,
-    output logic                 o_issue_full,
-    output logic                 o_issue_seal,
+    // checkers
+    output logic                 o_rreq_seal,
     output logic [    GEN_W-1:0] o_gen_min,
     output logic [    GEN_W-1:0] o_gen_max,
     output logic [    GEN_W-1:0] o_candidate,
@@ -50,12 +49,22 @@ module psb_resume_scan
     input  logic [          7:0] i_res_type,
     input  logic [          4:0] i_res_chunk_fails,
     input  logic                 i_res_crc_match,
-    input  logic [         31:0] i_res_crc,
     input  logic                 i_res_seal_ok,
     input  logic [    SEQ_W-1:0] i_res_pages,
     input  logic [SEQ_CNT_W-1:0] i_res_unplaced,
     input  logic                 i_res_link_match,
-    input  logic                 i_res_link_earlier,
+
+    // page reads of pass 2
+    output logic       o_push,
+    input  logic       i_push_ready,
+    output logic [7:0] o_push_type,
+    input  logic       i_pending,
+    input  logic       i_fetch_empty,
+    output logic       o_walk_idle,
+    input  logic       i_page_record,
+    input  logic       i_page_count,
+    input  logic       i_page_conflict,
+    input  logic [4:0] i_page_chunk_fails,
 
     // tables
     output logic                           o_list_read,
@@ -71,7 +80,6 @@ module psb_resume_scan
     output logic        [       SEQ_W-1:0] o_lookup_seq,
     input  logic                           i_found,
     input  logic                           i_unplaced,
-    input  logic        [            31:0] i_expected_crc,
     output logic                           o_record,
     output logic        [       SEQ_W-1:0] o_record_seq,
     output logic        [             2:0] o_record_type,
@@ -138,6 +146,8 @@ module psb_resume_scan
   read_req_t rreq_r;
   read_req_t rreq_nxt;
   logic issue;
+  logic walk_wait_r;
+  logic walk_wait_nxt;
 
   // generations seen in pass 1
   logic newest_clear;
@@ -166,8 +176,6 @@ module psb_resume_scan
   logic [SEQ_W-1:0] page_seq_nxt;
   logic [7:0] page_type_r;
   logic [7:0] page_type_nxt;
-  logic [31:0] expected_crc_r;
-  logic [31:0] expected_crc_nxt;
   logic [GEN_W-1:0] candidate;
   logic candidate_copy;
   flash_addr_t candidate_addr;
@@ -179,7 +187,6 @@ module psb_resume_scan
   logic trailer_ok;
   logic page_wanted;
   logic seal_good;
-  logic page_good;
   logic [SEQ_CNT_W-1:0] accounted;
 
   // results
@@ -208,9 +215,6 @@ module psb_resume_scan
       (i_res_seq < pages_n_r);
   assign seal_good = (i_res_chunk_fails == '0) && i_res_header_ok && i_res_crc_match &&
       i_res_seal_ok && (i_res_type == PT_SEAL) && (i_res_generation == candidate);
-  assign page_good = (i_res_chunk_fails == '0) && i_res_header_ok && i_res_crc_match &&
-      (i_res_crc == expected_crc_r) && i_res_link_match && (i_res_seq == page_seq_r) &&
-      (i_res_type == page_type_r);
   assign accounted = found_r + unplaced_r;
 
   assign issue = rreq_valid_r && i_rreq_ready;
@@ -236,37 +240,34 @@ module psb_resume_scan
 
   // Sequencer
   always_comb begin
-    state_nxt        = state_r;
-    phase_nxt        = phase_r;
-    entry_nxt        = entry_r;
-    page_nxt         = page_r;
-    capture_block    = 1'b0;
-    rreq_valid_nxt   = rreq_valid_r && !i_rreq_ready;
-    rreq_nxt         = rreq_r;
-    below_nxt        = below_r;
-    copy_nxt         = copy_r;
-    pages_n_nxt      = pages_n_r;
-    unplaced_nxt     = unplaced_r;
-    found_nxt        = found_r;
-    seal_addr_nxt    = seal_addr_r;
-    page_seq_nxt     = page_seq_r;
-    page_type_nxt    = page_type_r;
-    expected_crc_nxt = expected_crc_r;
-    outcome_nxt      = outcome_r;
-    tried_nxt        = tried_r;
-    done_nxt         = 1'b0;
-    show_tried       = 1'b0;
-    count            = '0;
-    o_list_read      = 1'b0;
-    o_clear          = 1'b0;
-    o_lookup         = 1'b0;
-    o_record         = 1'b0;
-    o_record_seq     = page_seq_r;
-    o_record_type    = page_type_r[2:0];
-    o_record_earlier = i_res_link_earlier;
-    o_record_addr    = rreq_r.addr;
-    advance          = 1'b0;
-    next_block       = 1'b0;
+    state_nxt      = state_r;
+    phase_nxt      = phase_r;
+    entry_nxt      = entry_r;
+    page_nxt       = page_r;
+    capture_block  = 1'b0;
+    rreq_valid_nxt = rreq_valid_r && !i_rreq_ready;
+    rreq_nxt       = rreq_r;
+    below_nxt      = below_r;
+    copy_nxt       = copy_r;
+    pages_n_nxt    = pages_n_r;
+    unplaced_nxt   = unplaced_r;
+    found_nxt      = found_r + SEQ_CNT_W'(i_page_record);
+    seal_addr_nxt  = seal_addr_r;
+    page_seq_nxt   = page_seq_r;
+    page_type_nxt  = page_type_r;
+    walk_wait_nxt  = walk_wait_r;
+    outcome_nxt    = outcome_r;
+    tried_nxt      = tried_r;
+    done_nxt       = 1'b0;
+    show_tried     = 1'b0;
+    count          = '0;
+    o_list_read    = 1'b0;
+    o_clear        = 1'b0;
+    o_lookup       = 1'b0;
+    o_push         = 1'b0;
+    o_record       = 1'b0;
+    advance        = 1'b0;
+    next_block     = 1'b0;
 
     unique case (state_r)
       S_IDLE: begin
@@ -290,6 +291,8 @@ module psb_resume_scan
             tried_nxt = '0;
             phase_nxt = PH_SEAL;
             state_nxt = S_SEAL_NEXT;
+          end else if (!i_fetch_empty) begin
+            // pages still being read
           end else if (accounted == SEQ_CNT_W'(pages_n_r)) begin
             outcome_nxt = RESULT_VALID;
             show_tried  = 1'b1;
@@ -328,7 +331,7 @@ module psb_resume_scan
         end
       end
 
-      // One read in flight, then its verdict
+      // One read of our own in flight, then its verdict
       S_READ: begin
         if (i_res_valid) begin
           unique case (phase_r)
@@ -360,16 +363,7 @@ module psb_resume_scan
             end
 
             PH_PASS2: begin
-              if (!rreq_r.trailer_only) begin
-                advance = 1'b1;
-                count[CNT_CHUNK_FAIL] = 1'b1;
-                if (page_good) begin
-                  o_record  = 1'b1;
-                  found_nxt = found_r + 1'b1;
-                end else begin
-                  count[CNT_CONFLICT] = 1'b1;
-                end
-              end else if (i_res_erased) begin
+              if (i_res_erased) begin
                 next_block = 1'b1;
               end else if (page_wanted) begin
                 page_seq_nxt  = i_res_seq;
@@ -415,37 +409,42 @@ module psb_resume_scan
       end
 
       S_SEAL_ENTRY: begin
-        o_record         = 1'b1;
-        o_record_seq     = pages_n_r;
-        o_record_type    = 3'(PT_SEAL);
-        o_record_earlier = 1'b0;
-        o_record_addr    = seal_addr_r;
-        phase_nxt        = PH_PASS2;
-        entry_nxt        = '0;
-        found_nxt        = '0;
-        state_nxt        = S_LIST_READ;
+        o_record  = 1'b1;
+        phase_nxt = PH_PASS2;
+        entry_nxt = '0;
+        found_nxt = '0;
+        state_nxt = S_LIST_READ;
       end
 
-      // Pass 2 page table check
+      // Pass 2 page table check. A page recorded from a verdict takes the
+      // table port first.
       S_LOOKUP: begin
-        o_lookup  = 1'b1;
-        state_nxt = S_LOOKUP_WAIT;
+        if (!i_page_record) begin
+          o_lookup  = 1'b1;
+          state_nxt = S_LOOKUP_WAIT;
+        end
       end
 
+      // While an earlier copy of the page is still being read we look again
+      // once its verdict is in, so the first copy in scan order that passes
+      // is the one recorded.
       S_LOOKUP_WAIT: begin
-        expected_crc_nxt = i_expected_crc;
         if (i_found || i_unplaced) begin
-          advance = 1'b1;
+          walk_wait_nxt = 1'b0;
+          advance       = 1'b1;
+        end else if (i_pending || !i_push_ready) begin
+          walk_wait_nxt = 1'b1;
+          state_nxt     = S_LOOKUP;
         end else begin
-          rreq_valid_nxt        = 1'b1;
-          rreq_nxt.trailer_only = 1'b0;
-          state_nxt             = S_READ;
+          walk_wait_nxt = 1'b0;
+          o_push        = 1'b1;
+          advance       = 1'b1;
         end
       end
 
       // Wait for the reads and the sweep to settle before reporting
       S_FINISH, S_DRAIN: begin
-        if (!rreq_valid_r && i_check_idle && i_read_idle && !i_clear_busy) begin
+        if (!rreq_valid_r && i_check_idle && i_read_idle && !i_clear_busy && i_fetch_empty) begin
           state_nxt = S_IDLE;
           done_nxt  = 1'b1;
         end
@@ -475,8 +474,14 @@ module psb_resume_scan
       rreq_nxt       = rreq_r;
       o_clear        = 1'b0;
       o_lookup       = 1'b0;
+      o_push         = 1'b0;
       o_record       = 1'b0;
+      walk_wait_nxt  = 1'b0;
     end
+
+    // page verdicts from psb_resume_fetch
+    count[CNT_CHUNK_FAIL] = i_page_count;
+    count[CNT_CONFLICT]   = i_page_conflict;
   end
 
   // Scan block
@@ -501,13 +506,12 @@ module psb_resume_scan
 
   // Candidate and pass registers, guarded by the state
   always_ff @(posedge i_clk) begin
-    rreq_r         <= rreq_nxt;
-    pages_n_r      <= pages_n_nxt;
-    unplaced_r     <= unplaced_nxt;
-    seal_addr_r    <= seal_addr_nxt;
-    page_seq_r     <= page_seq_nxt;
-    page_type_r    <= page_type_nxt;
-    expected_crc_r <= expected_crc_nxt;
+    rreq_r      <= rreq_nxt;
+    pages_n_r   <= pages_n_nxt;
+    unplaced_r  <= unplaced_nxt;
+    seal_addr_r <= seal_addr_nxt;
+    page_seq_r  <= page_seq_nxt;
+    page_type_r <= page_type_nxt;
   end
 
   // Control state
@@ -518,6 +522,7 @@ module psb_resume_scan
       entry_r      <= '0;
       page_r       <= '0;
       rreq_valid_r <= 1'b0;
+      walk_wait_r  <= 1'b0;
       below_r      <= 1'b0;
       copy_r       <= '0;
       found_r      <= '0;
@@ -530,6 +535,7 @@ module psb_resume_scan
       entry_r      <= entry_nxt;
       page_r       <= page_nxt;
       rreq_valid_r <= rreq_valid_nxt;
+      walk_wait_r  <= walk_wait_nxt;
       below_r      <= below_nxt;
       copy_r       <= copy_nxt;
       found_r      <= found_nxt;
@@ -540,20 +546,29 @@ module psb_resume_scan
   end
 
   // Outputs
-  assign o_busy        = (state_r != S_IDLE);
-  assign o_drain       = (state_r == S_DRAIN);
-  assign o_rreq_valid  = i_rst_n && rreq_valid_r;
-  assign o_rreq        = rreq_r;
-  assign o_issue       = issue;
-  assign o_issue_full  = !rreq_r.trailer_only;
-  assign o_issue_seal  = (phase_r == PH_SEAL);
-  assign o_gen_min     = gen_min_r;
-  assign o_gen_max     = gen_max_r;
-  assign o_candidate   = candidate;
-  assign o_list_index  = entry_r[LIST_INDEX_W-1:0];
+  assign o_busy = (state_r != S_IDLE);
+  assign o_drain = (state_r == S_DRAIN);
+  assign o_rreq_valid = i_rst_n && rreq_valid_r;
+  assign o_rreq = rreq_r;
+  assign o_rreq_seal = (phase_r == PH_SEAL);
+  assign o_gen_min = gen_min_r;
+  assign o_gen_max = gen_max_r;
+  assign o_candidate = candidate;
+  assign o_list_index = entry_r[LIST_INDEX_W-1:0];
   assign o_clear_count = pages_n_r;
-  assign o_lookup_seq  = page_seq_r;
-  assign o_newest_gen  = newest_valid ? newest : '0;
+  assign o_lookup_seq = page_seq_r;
+  assign o_newest_gen = newest_valid ? newest : '0;
+
+  // seal entry of the page table
+  assign o_record_seq = pages_n_r;
+  assign o_record_type = 3'(PT_SEAL);
+  assign o_record_earlier = 1'b0;
+  assign o_record_addr = seal_addr_r;
+
+  // page wanted by the walk
+  assign o_push_type = page_type_r;
+  assign o_walk_idle = (phase_r == PH_PASS2) && (walk_wait_r ||
+      (state_r == S_LIST_READ && entry_r == list_count_r));
 
   // Results
   psb_resume_result u_result (
@@ -562,7 +577,7 @@ module psb_resume_scan
       .i_clear      (newest_clear),
       .i_busy       (o_busy),
       .i_count      (count),
-      .i_chunk_fails(i_res_chunk_fails),
+      .i_chunk_fails(i_page_chunk_fails),
       .i_stale      (stale),
       .i_show_tried (show_tried),
       .i_tried      (tried_r),
@@ -607,14 +622,22 @@ module psb_resume_scan
   assert property (p_no_request_when_stopping)
   else $error("psb_resume_scan read request raised while stopping");
 
+  logic [1:0] sva_reads_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_reads_r <= '0;
+    end else begin
+      sva_reads_r <= sva_reads_r + 2'(issue) - 2'(i_res_valid);
+    end
+  end
+
   property p_one_in_flight;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
-        o_rreq_valid
-    ) |-> i_check_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) issue |-> sva_reads_r == '0;
   endproperty
   a_one_in_flight :
   assert property (p_one_in_flight)
-  else $error("psb_resume_scan second read offered while one is in flight");
+  else $error("psb_resume_scan second read of its own issued while one is in flight");
 
   // loop bounds
   property p_walk_bounded;
@@ -659,7 +682,7 @@ module psb_resume_scan
   assert property (p_found_bound)
   else $error("psb_resume_scan more pages accounted for than the seal lists");
 
-  // A page is read in full in pass 2 only after its trailer matched the
+  // A page is handed on in pass 2 only after its trailer matched the
   // generation of its link.
   logic sva_link_match_r;
 
@@ -668,20 +691,35 @@ module psb_resume_scan
   end
 
   property p_page_read_on_link;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        issue && phase_r == PH_PASS2 && !rreq_r.trailer_only |-> sva_link_match_r;
+    @(posedge i_clk) disable iff (!i_rst_n) o_push |-> phase_r == PH_PASS2 && sva_link_match_r;
   endproperty
   a_page_read_on_link :
   assert property (p_page_read_on_link)
-  else $error("psb_resume_scan page read for a trailer off its link's generation");
+  else $error("psb_resume_scan page wanted for a trailer off its link's generation");
 
-  property p_record_on_link;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_record && phase_r == PH_PASS2 |-> i_res_valid && i_res_link_match;
+  property p_walk_trailers;
+    @(posedge i_clk) disable iff (!i_rst_n) issue && phase_r == PH_PASS2 |-> rreq_r.trailer_only;
   endproperty
-  a_record_on_link :
-  assert property (p_record_on_link)
-  else $error("psb_resume_scan page recorded off its link's generation");
+  a_walk_trailers :
+  assert property (p_walk_trailers)
+  else $error("psb_resume_scan full read of its own in pass 2");
+
+  // the table port is never shared in a cycle
+  property p_lookup_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) o_lookup || o_record |-> !i_page_record;
+  endproperty
+  a_lookup_alone :
+  assert property (p_lookup_alone)
+  else $error("psb_resume_scan table lookup or seal entry beside a page record");
+
+  // pass 2 ends only once every page read is back
+  property p_pass2_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_PASS2 && phase_nxt != PH_PASS2 |->
+        i_fetch_empty;
+  endproperty
+  a_pass2_settled :
+  assert property (p_pass2_settled)
+  else $error("psb_resume_scan left pass 2 with page reads outstanding");
 
   property p_result_seen_when_waiting;
     @(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> state_r inside {S_READ, S_DRAIN};

@@ -43,6 +43,7 @@ psb_bchdec_bm.sv
 psb_bchdec_chien.sv
 psb_bchdec.sv
 psb_resume_check.sv
+psb_resume_fetch.sv
 psb_resume_newest.sv
 psb_resume_result.sv
 psb_resume_scan.sv
