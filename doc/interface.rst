@@ -783,6 +783,14 @@ Otherwise the copy is counted as a conflicting duplicate and never used.
 Later copies of a page already found are ignored. The candidate is good when
 every page below N is found or flagged not placed.
 
+The walk does not wait for a full read. Up to one full read per decoder is in
+flight, each on a channel of its own, while the walk goes on reading
+trailers, so the verdicts of full reads can come back out of scan order. When
+the walk reaches a copy of a page whose earlier copy is still being read, it
+waits for that verdict and looks the page up again. The copy recorded is
+therefore always the first one in scan order that passes, and the counters
+are the same as for pages read one at a time.
+
 If no seal copy passes, or a page is missing, resume falls back once to
 G - 1, when it has seal copies. If that fails too, the result is "no valid
 dump". Every loop is bounded by the scan list length, the pages per block, the
