@@ -276,7 +276,6 @@ module psb_resume
         .i_issue_full     (issue_full),
         .i_issue_seal     (issue_seal),
         .i_issue_page     (issue_page),
-        .i_drain          (drain),
         .i_gen_min        (gen_min),
         .i_gen_max        (gen_max),
         .i_candidate      (candidate),
@@ -305,10 +304,11 @@ module psb_resume
         .o_unplaced_data  (lane_unplaced_data[lane])
     );
 
-    // page verdicts go to fetch, the scan's own are always taken
+    // Page verdicts go to fetch, one a cycle, so that every slot is freed
+    // even while draining. The scan's own are always taken.
     assign scan_res_valid[lane] = lane_valid[lane] && !lane_res[lane].page;
     assign page_res_valid[lane] = lane_valid[lane] && lane_res[lane].page;
-    assign lane_ready[lane] = !lane_res[lane].page || page_res_ready[lane] || drain;
+    assign lane_ready[lane] = !lane_res[lane].page || page_res_ready[lane];
   end
 
   assign check_idle = &lane_idle;

@@ -28,7 +28,6 @@ module psb_resume_check
     input logic i_issue_full,
     input logic i_issue_seal,
     input logic i_issue_page,
-    input logic i_drain,
 
     // header and seal checks
     input logic [GEN_W-1:0] i_gen_min,
@@ -215,8 +214,7 @@ module psb_resume_check
   assign seal_r = head.seal;
 
   // Beats stop while a verdict waits to be taken. A read is at least 16
-  // beats long, so the next verdict never catches up with a held one. While
-  // draining after a stop, verdicts are always taken.
+  // beats long, so the next verdict never catches up with a held one.
   assign held = o_res_valid && !i_res_ready;
   assign o_msg_ready = i_rst_n && active && !held;
   assign take = i_msg_valid && o_msg_ready;
@@ -494,20 +492,13 @@ module psb_resume_check
 
   // a held verdict is never overwritten
   property p_verdict_held;
-    @(posedge i_clk) disable iff (!i_rst_n) held |-> !finish_r && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) held |-> !finish_r ##1 o_res_valid && $stable(
         o_res
     );
   endproperty
   a_verdict_held :
   assert property (p_verdict_held)
   else $error("psb_resume_check verdict replaced before it was taken");
-
-  property p_drain_takes;
-    @(posedge i_clk) disable iff (!i_rst_n) i_drain && o_res_valid |-> i_res_ready;
-  endproperty
-  a_drain_takes :
-  assert property (p_drain_takes)
-  else $error("psb_resume_check verdict held while draining");
 
   // codeword ends fall where the page format puts them
   property p_last_placed;
