@@ -157,7 +157,7 @@ module psb_resume_fetch
   // Port to fq. Whichever side is shown keeps the port until taken, and a
   // group keeps it from the scan between its reads.
   assign sel_fetch = lock_fetch_r || (!lock_scan_r && fetch_valid);
-  assign o_rreq_valid = sel_fetch || i_scan_valid;
+  assign o_rreq_valid = i_rst_n && (sel_fetch || i_scan_valid);
   assign o_rreq = sel_fetch ? '{addr: addr_r[fetch_slot], trailer_only: 1'b0} : i_scan_rreq;
   assign o_scan_ready = !sel_fetch && i_rreq_ready;
   assign accept = o_rreq_valid && i_rreq_ready;
