@@ -108,7 +108,7 @@ fixed seeds that target uses.
 | Small dump, 40 entries (16 pages) | none | sealed 42,510 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 12 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 105 of 280, inside class 1; reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
-| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | one full read at a time, 53 reads in 308,716 cycles against 223,024 for one decoder | `top-large_resume` (known issue) |
+| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | 61 full reads in 210,992 cycles against at least 256,688 for one decoder, two reads open at once | `top-large_resume` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
@@ -120,7 +120,7 @@ fixed seeds that target uses.
 
 The `measure-dump` figure comes from the test binary and plusargs of that
 target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
-The `make synth` slacks come from an ideal clock and no wire load, and
+The `make synth` figures were measured on the RTL before the repeat-dump chains, the tag pages and the two-decoder resume were built, and have not been measured again since. The slacks come from an ideal clock and no wire load, and
 leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
 uses as it is.
@@ -129,8 +129,11 @@ uses as it is.
 
 | Item | Reason |
 |---|---|
-| Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq and regs. The rows of fence, rdma, fq, ckpt, seq and resume use top-level tests whose per-row build takes several minutes, so they run only in `make mutants-all`, which has not been run to the end. In partial runs m05, m06 and m07 were killed and m02 to m04 timed out (`doc/mutants.rst`) |
+| Mutation rows outside CI | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). The resume and ckpt rows are all killed, equivalent or waived, but would add eight top-level builds to CI. The fq rows m10, the rdma rows, the fence row m05 and the pwrmon row m32 have not run since the RTL was split, and `make mutants-all` has not been run to the end (`doc/mutants.rst`) |
+| Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
-| `top-large_resume`: the two decoders never work at once | resume keeps at most one full page read open at the flash ports, so pass 2 is slower than one decoder alone. The test's failing-chunk, fall-back and damaged-seal cases agree with the model |
-| `psb_fq_place.sv`, `psb_resume_scan.sv`, `psb_seq.sv` and `psb_ckpt.sv` are 700 to 790 lines | above the 600-line split guideline. Their split into smaller modules is not on main yet |
+| Resume pass 2 assumes fq's decoder rotation | the pass-2 page reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, with no assertion that the count matches fq's own pointer. A new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% |
+| Power return during a repeat dump's freeze sweep | the `DUMP_` count registers can show the empty new dump rather than the chain after that abort, while the specification says they show the whole chain. Seen in the RTL of the sequencer and checkpoint units, no test checks it |
+| `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
+| Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
