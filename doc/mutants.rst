@@ -172,6 +172,21 @@ clean design was built once in the same way and passed ``top-all_classes``,
 ``top-resume_stop``, ``top-resume_damage``, ``top-one_channel``,
 ``top-smoke_dump``, ``top-log_cases``, ``top-log_dump`` and ``top-log_irq``.
 
+Later on the same RTL, ``make mutants`` in CI (bchenc, bchdec, wcq, seq and
+regs, four jobs) killed m01, m13, m21, m22, m23, m25, m26 and m29, and
+``scripts/mutants.py run --ids m04 m12 m15 m18 m31 m10 m05 m32 -j 2``
+killed m05, m10, m15, m18, m31 and m32. Rows m04 and m12 survived
+``top-dram_error``, which runs on the small build with one lane.
+
+Row m04 raises a lane's seal wait whenever the lane has a word at its output.
+The m04 copy was then built for the large build and run by hand with
+``top-large_dump``, which stopped on ``a_quiet_in_reset`` in
+``psb_rdma_lane``, so that is its test now. Row m12 keeps the DRAM read
+arbiter's turn on the lane it just served. With one lane the turn is always
+0, so the small build cannot see it. A run of the m12 copy with
+``top-large_dump`` and ``top-large_dram_errors`` was started but its result
+is not in this table, so m12 stays a survivor.
+
 In the table, ``Line`` is where the script finds the line today. "Earlier"
 marks a result from before the split that has not been repeated on the
 current RTL.
@@ -179,35 +194,35 @@ current RTL.
 ===== ======= ======================== ===== ======== ================== ===================
 Row   Unit    File                     Line  Kind     Test               Result
 ===== ======= ======================== ===== ======== ================== ===================
-m01   wcq     psb_wcq.sv               206   control  test-wcq           killed (earlier)
+m01   wcq     psb_wcq.sv               206   control  test-wcq           killed
 m02   resume  psb_resume_scan.sv       379   data     top-resume_damage  killed
 m03   resume  psb_resume_scan.sv       495   data     top-resume_damage  equivalent (eqy)
-m04   rdma    psb_rdma_lane.sv         347   data     top-dram_error     not run
-m05   fence   psb_fence.sv             171   data     top-fence_cases    killed (earlier)
+m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump     killed
+m05   fence   psb_fence.sv             171   data     top-fence_cases    killed
 m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed (earlier)
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    killed
 m09   fq      psb_fq_read.sv           186   control  top-resume_damage  killed
-m10   fq      psb_fq_pool.sv           187   data     top-all_classes    not run
+m10   fq      psb_fq_pool.sv           187   data     top-all_classes    killed
 m11   fq      psb_fq_read.sv           120   data     top-all_classes    killed
-m12   rdma    psb_rdma.sv              432   data     top-dram_error     not run
-m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases     killed (earlier)
+m12   rdma    psb_rdma.sv              432   data     top-dram_error     survived
+m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases     killed
 m14   resume  psb_resume_table.sv      320   data     top-resume_damage  killed
-m15   rdma    psb_rdma.sv              220   control  top-dram_error     not run
+m15   rdma    psb_rdma.sv              220   control  top-dram_error     killed
 m16   fq      psb_fq.sv                336   control  top-all_classes    killed
-m18   rdma    psb_rdma.sv              412   data     top-dram_error     not run
+m18   rdma    psb_rdma.sv              412   data     top-dram_error     killed
 m19   resume  psb_resume_table.sv      135   control  top-resume_damage  killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes    killed
-m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec        killed (earlier)
-m22   wcq     psb_wcq.sv               265   data     test-wcq           killed (earlier)
+m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec        killed
+m22   wcq     psb_wcq.sv               265   data     test-wcq           killed
 m23   seq     psb_seq.sv               252   control  top-resume_stop    killed
 m24   fq      psb_fq_place.sv          320   control  top-all_classes    killed
-m25   bchenc  psb_bchenc.sv            304   control  test-bchenc        killed (earlier)
-m26   regs    psb_regs.sv              477   control  top-smoke_dump     killed (earlier)
+m25   bchenc  psb_bchenc.sv            304   control  test-bchenc        killed
+m26   regs    psb_regs.sv              477   control  top-smoke_dump     killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes    waived
-m29   regs    psb_regs_event.sv        89    control  top-smoke_dump     killed (earlier)
+m29   regs    psb_regs_event.sv        89    control  top-smoke_dump     killed
 m30   resume  psb_resume_scan.sv       392   control  top-resume_damage  killed
-m31   rdma    psb_rdma.sv              471   control  top-dram_error     not run
-m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency  not run
+m31   rdma    psb_rdma.sv              471   control  top-dram_error     killed
+m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency  killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump     waived
 ===== ======= ======================== ===== ======== ================== ===================
 
