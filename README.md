@@ -118,8 +118,8 @@ fixed seeds that target uses.
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
 
-The `measure-dump` figure comes from the test binary and plusargs of that
-target run by hand once (`+test=measure_dump`, seed 33), not from a CI run.
+The `measure-dump` figure comes from one run of that target (seed 33), not
+from a CI run.
 The `make synth` figures were measured on the RTL before the repeat-dump chains, the tag pages and the two-decoder resume were built, and have not been measured again since. The slacks come from an ideal clock and no wire load, and
 leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
@@ -133,6 +133,7 @@ uses as it is.
 | Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` because the small build has one lane, and has no large-build result yet. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
+| Synthesis of the current RTL | `make synth` has not been rerun since the repeat-dump chains, the tag pages and the two-decoder resume were built. The pass-2 read pick in `psb_resume_fetch` (channel compares over eight slots, then a priority pick) and its verdict-to-page-table path are new and untimed |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | Resume pass 2 assumes fq's decoder rotation | the pass-2 page reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, with no assertion that the count matches fq's own pointer. A new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% |
 | Power return during a repeat dump's freeze sweep | the `DUMP_` count registers can show the empty new dump rather than the chain after that abort, while the specification says they show the whole chain. Seen in the RTL of the sequencer and checkpoint units, no test checks it |
