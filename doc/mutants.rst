@@ -183,9 +183,13 @@ The m04 copy was then built for the large build and run by hand with
 ``top-large_dump``, which stopped on ``a_quiet_in_reset`` in
 ``psb_rdma_lane``, so that is its test now. Row m12 keeps the DRAM read
 arbiter's turn on the lane it just served. With one lane the turn is always
-0, so the small build cannot see it. A run of the m12 copy with
-``top-large_dump`` and ``top-large_dram_errors`` was started but its result
-is not in this table, so m12 stays a survivor.
+0, so the small build cannot see it. The m12 copy also passed ``top-large_dump``
+and ``top-large_dram_errors`` on the large build. The lanes' buffers are
+bounded, so a lane that keeps the turn stops asking once its buffer is full
+and the other lane is served then. The interface specification leaves the
+order of the two lanes' DRAM reads free, so no test written from it can tell
+the two apart, and m12 stays a survivor. Killing it needs a rule for that
+order in the specification and a large-build check of it.
 
 In the table, ``Line`` is where the script finds the line today. "Earlier"
 marks a result from before the split that has not been repeated on the

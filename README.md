@@ -130,7 +130,7 @@ uses as it is.
 | Item | Reason |
 |---|---|
 | `make power-cut` reports FAIL for one trial | in trial 1642 (seed 42, a repeat dump cut while its tag page was in transfer) the flash channel model reported `tlast` on beat 0 of a program. The trial sets the tear request and the reset at one edge, but the channel model can see the tear before the reset and take the page's last beat as the start of a new page. From the trial log and the test code this reads as a race in the testbench rather than a design fault, but no rerun has confirmed it and it is not fixed yet. The other 1,999 resumes agreed with the model |
-| Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` because the small build has one lane, and has no large-build result yet. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
+| Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Synthesis of the current RTL | `make synth` has not been rerun since the repeat-dump chains, the tag pages and the two-decoder resume were built. The pass-2 read pick in `psb_resume_fetch` (channel compares over eight slots, then a priority pick) and its verdict-to-page-table path are new and untimed |
