@@ -48,17 +48,11 @@ $(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) $(TOP_MODEL_INC) dv/top/tb_psb_mo
 
 # Verilator and the C++ compiler run one after the other, so the memory of
 # the first (about 3 GB) is free before the second starts
-$(TOP_BUILD)/small/Vtb_psb_top: $(TOP_DEPS)
+$(addprefix $(TOP_BUILD)/,$(addsuffix /Vtb_psb_top,small large)): $(TOP_BUILD)/%/Vtb_psb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	($(TOP_VERILATOR) --top-module tb_psb_top --Mdir $(@D) $(call top_rtl,small) $(TOP_DV) && \
-		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
-		> $(TOP_BUILD)/small.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/small.build.log; exit 1)
-
-$(TOP_BUILD)/large/Vtb_psb_top: $(TOP_DEPS)
-	@mkdir -p $(@D)
-	($(TOP_VERILATOR) --top-module tb_psb_top -DPSB_LARGE --Mdir $(@D) $(call top_rtl,large) $(TOP_DV) && \
-		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
-		> $(TOP_BUILD)/large.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/large.build.log; exit 1)
+	($(TOP_VERILATOR) --top-module tb_psb_top $(if $(filter large,$*),-DPSB_LARGE) --Mdir $(@D) \
+		$(call top_rtl,$*) $(TOP_DV) && $(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
+		> $(TOP_BUILD)/$*.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/$*.build.log; exit 1)
 
 # Run one test and fail unless its own PASS line is there and it exited cleanly.
 # $(1) test, $(2) build, $(3) seed, $(4) extra plusargs
