@@ -67,6 +67,15 @@ aligned. At most 16 reads are outstanding at any time. ``o_axi_rready`` is
 high in every cycle outside reset. RRESP other than OKAY on any beat poisons
 the cache slot (or journal or bitmap page) that the beat belongs to.
 
+Each lane reads into its own 8 KiB buffer and asks for a burst only while it
+has a page in progress with bursts left to request and a free 1 KiB unit in
+its buffer. The lanes take turns on the AR channel. After a read is issued
+for one lane, the next read goes to the other lane if that lane is asking at
+that moment, so ARID alternates while both lanes ask. For example, when
+ARREADY is held low long enough for both lanes to empty their buffers in the
+middle of a dump, the reads that follow the stall go 0, 1, 0, 1 (or 1, 0, 1,
+0) until a lane has no burst left to ask for or 16 reads are outstanding.
+
 Flash channels
 ~~~~~~~~~~~~~~
 
