@@ -6,7 +6,8 @@ concrete cases through it: operations meeting on the same state, full queues,
 errors and resets in mid-operation, and its budgets recomputed. A second pass
 over the plan added five more cases, and the repeat-dump chain and the tag
 pages were checked the same way before their RTL, which added cases 20 to
-26. Every case that held is listed below
+26. The rule for the lanes' turns on the DRAM read channel was checked after
+its RTL, against the specification alone, and added cases 27 to 31. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -278,3 +279,59 @@ First review
        resume's pass 1 saw.
      - top ``repeat_cases`` (ARM with a stale generation after a resume)
      - passes
+
+Lane turns on the DRAM read channel
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 27
+     - A read of lane 0 waits with ARREADY low when lane 1 starts asking.
+       AXI4 holds ARID, so the reads go 0, 0 although both lanes asked,
+       which breaks a rule that the lanes alternate whenever both ask.
+     - high
+     - The lane is chosen in the cycle that ARVALID rises or at a handshake
+       with a further read. A lane that starts asking later waits for the
+       following read.
+     - top ``large_read_turns``
+     - pending
+   * - 28
+     - A free unit is not defined. With 8 empty units and a long DRAM
+       latency a lane could issue 16 reads into its 8 KiB buffer.
+     - medium
+     - A unit is reserved at the read's issue and freed when the encoder
+       has taken its last word, so a lane has at most 8 reads outstanding.
+     - top ``large_read_turns``
+     - pending
+   * - 29
+     - After a long stall the reads need not alternate. A lane whose next
+       page is a tag page asks for nothing, and a lane whose channel holds
+       its stream stops asking once its buffer fills.
+     - medium
+     - The example names its conditions: both lanes on pages with at least
+       8 bursts left, ARREADY low until both buffers are empty and then
+       high. Only then do 16 reads alternate.
+     - top ``large_read_turns``
+     - pending
+   * - 30
+     - The first tie after reset has no previous read to turn from.
+     - low
+     - Lane 0 wins the first tie after reset.
+     - none yet
+     - pending
+   * - 31
+     - R beats of reads issued before a reset arrive after it, since DRAM is
+       not reset with the block. Their owner and their RRESP are undefined.
+     - low
+     - Beats with no read outstanding for their RID are dropped, poison
+       nothing and log no ``DRAM_ERROR``.
+     - none yet
+     - pending

@@ -67,14 +67,28 @@ aligned. At most 16 reads are outstanding at any time. ``o_axi_rready`` is
 high in every cycle outside reset. RRESP other than OKAY on any beat poisons
 the cache slot (or journal or bitmap page) that the beat belongs to.
 
-Each lane reads into its own 8 KiB buffer and asks for a burst only while it
-has a page in progress with bursts left to request and a free 1 KiB unit in
-its buffer. The lanes take turns on the AR channel. After a read is issued
-for one lane, the next read goes to the other lane if that lane is asking at
-that moment, so ARID alternates while both lanes ask. For example, when
-ARREADY is held low long enough for both lanes to empty their buffers in the
-middle of a dump, the reads that follow the stall go 0, 1, 0, 1 (or 1, 0, 1,
-0) until a lane has no burst left to ask for or 16 reads are outstanding.
+Each lane reads into its own 8 KiB buffer of eight 1 KiB units. A unit is
+reserved when its read is issued and freed when the encoder has taken its
+last word, so a lane has at most 8 reads outstanding (and the small build's
+one lane at most 8 in all). A lane requests a read whenever, and only while,
+its current page has a DRAM burst left to read and one of its units is free.
+Tag pages and the seal read nothing from DRAM.
+
+The lane of the next read is chosen in the cycle that ARVALID rises, or in
+the cycle of a handshake when ARVALID stays high for a further read. If both
+lanes are requesting then, the lane that did not get the previous read wins.
+Lane 0 wins the first such tie after reset. ARVALID, ARID and ARADDR then
+hold until ARREADY, and a lane that starts requesting in the meantime waits
+for the following read. For example, with both lanes on pages that still
+have at least 8 bursts to read and ARREADY held low until both buffers
+are empty, ARVALID stays high with one ARID. Once ARREADY rises and stays
+high, the reads alternate between the lanes for 16 reads, starting with that
+ARID, which reserves both buffers. After that the order follows the units as
+they are freed.
+
+R beats whose RID has no read outstanding (only possible right after a
+reset, since DRAM is not reset with the block) are dropped. They poison
+nothing and log no ``DRAM_ERROR``.
 
 Flash channels
 ~~~~~~~~~~~~~~
