@@ -6,6 +6,8 @@ YOSYS     ?= yosys
 PYTHON    ?= python3
 BUILDS    := small large
 RTL       ?= rtl
+# extra plusargs for every simulation run, such as +mutant=<n> on a mutant copy
+SIM_ARGS  ?=
 
 export BUILD VERILATOR PYTHON RTL
 

@@ -54,7 +54,7 @@ m27   ``psb_seq.sv``         the command capture in ``psb_seq_cmd.sv`` is
 Four rows were followed to the place where their unchanged line is now,
 with the same statement around it. These are the same lines, not new draws.
 Row m28 moved with the record register to ``psb_ckpt_fill.sv`` (line 123).
-Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 379 and 392)
+Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 373 and 386)
 and m16 in ``psb_fq.sv`` (now line 336), but their text is on several lines
 of the file, so the script could not find them by text alone and their line
 numbers were updated.
@@ -114,22 +114,37 @@ and ``~^`` are left alone, and a constant is not raised past its width.
 Running a row
 -------------
 
-``make mutants`` runs the rows of the units in ``MUTANT_UNITS``, the units
-that CI checks (see below). ``make mutants-all`` runs every row.
-``MUTANT_JOBS`` (3) rows run at once, and each row has a wall-clock limit of
-``MUTANT_TIMEOUT`` (600 s).
+``make mutants`` runs every row, or the rows of the units in
+``MUTANT_UNITS`` when that is set. ``MUTANT_JOBS`` (3) rows run at once, and
+each row has a wall-clock limit of ``MUTANT_TIMEOUT`` (600 s).
 
 At the start of a run the script copies the repository, without ``build/``,
 into ``build/mutants/source``, so that edits made during the run cannot mix
-two versions of the RTL or testbench. Every row gets its own copy of that
-snapshot in ``build/mutants/<id>/``. The script checks that the line still
-holds the old text (if the file has shifted, the one other line holding it
-is used), writes the new text and runs
-``make -C build/mutants/<id> RTL=<copy> BUILD=build/mutants/<id> <test>``.
-The make runs inside the copy because some fragments name ``rtl/`` directly.
-The BCH vectors of the normal build are linked in, so galois runs once.
-Before any row, every test is run once on an unmodified copy, and rows whose
-test fails there are reported as not run.
+two versions of the RTL or testbench. It then makes one more copy,
+``build/mutants/copy``, in which every row to be run is placed behind a
+select, in the way mcy builds its mutants. The row's statement or ``if``
+condition becomes a choice between the new and the old text, and the module
+reads the select from the plusarg ``+mutant=<n>``:
+
+.. code-block:: systemverilog
+
+   turn_r <= (mutant_select == 12) ? (... ar_pick + 1'b0) : (... ar_pick + 1'b1);
+
+With no row selected every choice gives the old text, so the copy computes
+what the design computes. With row n selected it computes what the design
+with that one line changed computes. The lines that the copy uses are listed
+in ``build/mutants/copy/mutants.txt``. The script checks that each row's
+line still holds the old text (if the file has shifted, the one other line
+holding it is used) before it builds the choice.
+
+One ``make -k`` in the copy then builds every testbench the rows need once
+and runs each of their tests with no row selected (``build/mutants/base``).
+A row whose test fails there is reported as not run. Each row then runs its
+test in ``build/mutants/rows/<id>``, which links the testbenches built in
+``base``, with ``SIM_ARGS=+mutant=<n>`` (the Makefile passes ``SIM_ARGS`` to
+every simulation run). The wcq and fq testbenches are built inside their
+test recipe and so are built again for each of their rows. The BCH vectors
+of the normal build are linked in, so galois runs once.
 
 A row is judged from the make result and its log:
 
@@ -144,7 +159,7 @@ waived          not run, waived with a reason (``settled.tsv``)
 build error     the compiler stopped, which is not a kill
 time-out        the wall-clock limit ran out, which is not a kill
 line gone       the old text is on no line, or on more than one
-not run         the test fails on the unmodified design
+not run         the test fails on the copy with no row selected
 =============== ============================================================
 
 Results go to ``build/mutants/results.tsv`` and a summary line. The target
@@ -155,55 +170,33 @@ with its reason.
 Results
 -------
 
-Earlier runs, on the RTL before the split, killed the rows of bchenc, bchdec,
-wcq and regs as well as m05, m06 and m07. Rows m02, m03 and m04 timed out
-then because the machine was loaded.
-
-After the split a full ``make mutants-all`` did not fit in the time we had,
-because other builds shared the machine and a top-level build took from
-about 6 to over 40 minutes. A run of ``make mutants MUTANT_UNITS="seq ckpt
-fq resume" MUTANT_JOBS=2 MUTANT_TIMEOUT=1500`` was stopped when both of its
-clean builds hit the 25-minute limit, so it judged no row. Rows m02, m08,
-m09, m11, m14, m16, m19, m20, m23, m24, m28, m30 and m33 were then run two
-at a time
-through the script's own copy, locate and make steps, with a 50-minute limit
-on the build. One mutant build served every test listed for its row. The
-clean design was built once in the same way and passed ``top-all_classes``,
-``top-resume_stop``, ``top-resume_damage``, ``top-one_channel``,
-``top-smoke_dump``, ``top-log_cases``, ``top-log_dump`` and ``top-log_irq``.
-
-Later on the same RTL, ``make mutants`` in CI (bchenc, bchdec, wcq, seq and
-regs, four jobs) killed m01, m13, m21, m22, m23, m25, m26 and m29, and
-``scripts/mutants.py run --ids m04 m12 m15 m18 m31 m10 m05 m32 -j 2``
-killed m05, m10, m15, m18, m31 and m32. Rows m04 and m12 survived
-``top-dram_error``, which runs on the small build with one lane.
+The last full run was ``make mutants MUTANT_JOBS=3 MUTANT_TIMEOUT=1200`` on
+the current RTL, on a machine shared with other builds. It took 29 minutes:
+21 for the builds and the runs with no row selected, 8 for the rows. Every
+row was killed except m12, which survived ``top-dram_error``, with m03
+equivalent and m28 and m33 waived.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
-The m04 copy was then built for the large build and run by hand with
-``top-large_dump``, which stopped on ``a_quiet_in_reset`` in
-``psb_rdma_lane``, so that is its test now. Row m12 keeps the DRAM read
-arbiter's turn on the lane it just served. With one lane the turn is always
-0, so the small build cannot see it. The m12 copy also passed ``top-large_dump``
-and ``top-large_dram_errors`` on the large build. The lanes' buffers are
-bounded, so a lane that keeps the turn stops asking once its buffer is full
-and the other lane is served then. The interface specification leaves the
-order of the two lanes' DRAM reads free, so no test written from it can tell
-the two apart, and m12 stays a survivor. Killing it needs a rule for that
-order in the specification and a large-build check of it.
+It survives ``top-dram_error``, which runs on the small build with one lane,
+and ``top-large_dump`` stops on ``a_quiet_in_reset`` in ``psb_rdma_lane``, so
+that is its test. Row m12 keeps the DRAM read arbiter's turn on the lane it
+just served. With one lane the turn is always 0, so the small build cannot
+see it, and in ``top-large_dump`` and ``top-large_dram_errors`` a lane that
+keeps the turn stops asking once its buffer is full, so the other lane is
+still served. The interface specification now says how the lanes take turns
+on the read channel, so a large-build test can check the order.
 
-In the table, ``Line`` is where the script finds the line today. "Earlier"
-marks a result from before the split that has not been repeated on the
-current RTL.
+In the table, ``Line`` is where the script finds the line today.
 
 ===== ======= ======================== ===== ======== ================== ===================
 Row   Unit    File                     Line  Kind     Test               Result
 ===== ======= ======================== ===== ======== ================== ===================
 m01   wcq     psb_wcq.sv               206   control  test-wcq           killed
-m02   resume  psb_resume_scan.sv       379   data     top-resume_damage  killed
-m03   resume  psb_resume_scan.sv       495   data     top-resume_damage  equivalent (eqy)
+m02   resume  psb_resume_scan.sv       373   data     top-resume_damage  killed
+m03   resume  psb_resume_scan.sv       500   data     top-resume_damage  equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump     killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases    killed
-m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed (earlier)
+m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    killed
 m09   fq      psb_fq_read.sv           186   control  top-resume_damage  killed
 m10   fq      psb_fq_pool.sv           187   data     top-all_classes    killed
@@ -224,7 +217,7 @@ m25   bchenc  psb_bchenc.sv            304   control  test-bchenc        killed
 m26   regs    psb_regs.sv              477   control  top-smoke_dump     killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes    waived
 m29   regs    psb_regs_event.sv        89    control  top-smoke_dump     killed
-m30   resume  psb_resume_scan.sv       392   control  top-resume_damage  killed
+m30   resume  psb_resume_scan.sv       386   control  top-resume_damage  killed
 m31   rdma    psb_rdma.sv              471   control  top-dram_error     killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency  killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump     waived
@@ -295,36 +288,13 @@ was run on this row. No waivers are left.
 Continuous integration
 ----------------------
 
-CI runs ``make mutants MUTANT_JOBS=4 MUTANT_TIMEOUT=1200`` for the units in
-``MUTANT_UNITS``. A unit joins when every one of its rows has been killed by
-a test in ``make test``. Each top-level row costs one more build of the
-top-level testbench (5 to 20 minutes on an idle machine), and so does each
-test that appears for the first time, for its clean run. With four jobs the
-cost in minutes is about a quarter of the builds times that range.
-``MUTANT_UNITS`` now holds bchenc, bchdec, wcq, seq and regs. The seq row
-m23 is killed by ``top-resume_stop`` and adds two top-level builds, the row
-and the clean run of that test. The regs rows m13, m26 and m29 add five, and
-the bchenc, bchdec and wcq rows use the small unit testbenches and were last
-run before the split.
+CI runs ``make mutants MUTANT_JOBS=4 MUTANT_TIMEOUT=1200``, which covers the
+rows of every unit. Every unit's own tests pass in ``make test``, so every
+unit's rows are in. Because one copy holds all rows, the run costs two
+top-level builds (small and large) and the small unit testbenches, one run
+of each test with no row selected, and one test run for each row.
 
 Rows shown equivalent or waived are listed in ``dv/mutants/settled.tsv``. The
 script does not run them, reports them as ``equivalent`` or ``waived`` and
 counts them as settled, and it stops when that file holds more than two
 waived rows. Their proofs and reasons are above.
-
-The other units stay out of CI for now:
-
-======== ============= ===================================================
-Unit     Extra builds  Why it is out
-======== ============= ===================================================
-fq       8             m10 has not been run since the split
-ckpt     3             adds CI time (m08 and m20 killed, m28 waived)
-resume   5             adds CI time (m02, m14, m19 and m30 killed, m03
-                       equivalent)
-rdma     6             no row has been run since the split
-fence    2             m05 has not been run since the split
-pwrmon   2             m32 has not been run
-======== ============= ===================================================
-
-The extra builds count each row and each clean test run the unit would add
-on its own. fq and ckpt share the clean run of ``top-all_classes``.

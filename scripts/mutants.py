@@ -292,23 +292,23 @@ def shadow(folder, source, links):
     if folder.exists():
         shutil.rmtree(folder)
     shutil.copytree(source, folder, symlinks=True)
-
-    # build products that do not depend on the RTL
     for link in links:
         name, target = link.split("=", 1)
         (folder / name).parent.mkdir(parents=True, exist_ok=True)
         (folder / name).symlink_to(Path(target).resolve())
 
 
-def make(folder, test, timeout):
+def make(copy, build, targets, timeout, extra=()):
+    """Run make on the copy with its own RTL, into the build folder given."""
     # Run make inside the copy as well as passing RTL, because some fragments
     # name rtl/ directly and would otherwise build the clean design.
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    command = ["make", "-C", str(folder), f"RTL={folder / 'rtl'}",
-               f"BUILD={folder}", test]
+    command = ["make", "-C", str(copy), f"RTL={copy / 'rtl'}", f"BUILD={build}",
+               *extra, *targets]
+    build.mkdir(parents=True, exist_ok=True)
     start = time.time()
-    with open(folder / "make.log", "w") as log:
+    with open(build / "make.log", "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
         child = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
@@ -325,7 +325,7 @@ def make(folder, test, timeout):
             return "time-out", time.time() - start
     # Some fragments print their FAIL line for a failed build too, so the
     # compiler's own messages decide first.
-    log = (folder / "make.log").read_text()
+    log = (build / "make.log").read_text()
     seconds = time.time() - start
     if status == 0:
         return "survived", seconds
@@ -349,21 +349,120 @@ def locate(row, rtl):
     return hits[0], ""
 
 
-def run_row(row, build, timeout, links):
-    folder = build / row["id"]
-    shadow(folder, build / "source", links)
-    line, reason = locate(row, folder / "rtl")
-    if line is None:
-        return "line gone", 0.0, reason
-    path = folder / "rtl" / row["file"]
-    source = path.read_text().splitlines(keepends=True)
-    text = source[line - 1]
-    indent = text[:len(text) - len(text.lstrip())]
-    source[line - 1] = indent + row["new"] + "\n"
-    path.write_text("".join(source))
-    result, seconds = make(folder, row["test"], timeout)
-    note = "" if line == int(row["line"]) else f"line now {line}"
-    return result, seconds, note
+# Every row of a run sits in one copy of the RTL behind a select that the
+# simulation reads from +mutant=<row number>, as mcy does. With no row
+# selected the copy computes exactly what the design does, and with row n
+# selected exactly what the design with that one line changed does. One
+# build then serves every row.
+SELECT = "mutant_select"
+DECLARE = (f"  int unsigned {SELECT};  initial if (!$value$plusargs(\"mutant=%d\", "
+           f"{SELECT})) {SELECT} = 0;")
+
+
+def closing(code, open_at):
+    depth = 0
+    for i in range(open_at, len(code)):
+        depth += {"(": 1, ")": -1}.get(code[i], 0)
+        if depth == 0:
+            return i
+    raise ValueError(f"no closing parenthesis in: {code}")
+
+
+def selected(old, new, number):
+    """One statement or if head that acts as new while row number is selected."""
+    pick = f"({SELECT} == {number})"
+    head = re.match(r"((?:end\s+)?(?:else\s+)?if\s*)\(", old)
+    if head:
+        other = re.match(r"((?:end\s+)?(?:else\s+)?if\s*)\(", new)
+        if not other or other[1] != head[1]:
+            raise ValueError(f"if heads differ: {old} / {new}")
+        old_end, new_end = closing(old, head.end() - 1), closing(new, other.end() - 1)
+        old_cond, old_rest = old[head.end():old_end], old[old_end + 1:]
+        new_cond, new_rest = new[other.end():new_end], new[new_end + 1:]
+        if old_rest == new_rest:
+            return f"{head[1]}({pick} ? ({new_cond}) : ({old_cond})){old_rest}"
+        if old_cond == new_cond:
+            return f"{head[1]}({old_cond}) " + selected(old_rest.strip(), new_rest.strip(), number)
+        raise ValueError(f"fault in two places: {old} / {new}")
+    shape = r"(assign\s+)?(.+?)\s*(<=|=)(?!=)\s*(.*);$"
+    old_parts, new_parts = re.match(shape, old), re.match(shape, new)
+    if not old_parts or not new_parts or old_parts.group(1, 2, 3) != new_parts.group(1, 2, 3):
+        raise ValueError(f"not an assignment with one right-hand side: {old} / {new}")
+    target = (old_parts[1] or "") + old_parts[2]
+    return f"{target} {old_parts[3]} {pick} ? ({new_parts[4]}) : ({old_parts[4]});"
+
+
+def statement(source, line):
+    """Masked code of the statement or if head that starts on the line, and
+    the last line it takes."""
+    code, last, depth = [], line - 1, 0
+    while last < len(source):
+        text = mask(source[last], False)[0].strip()
+        code.append(text)
+        depth += text.count("(") - text.count(")")
+        joined = " ".join(code)
+        if depth == 0 and re.search(r"(;|\bbegin)$", joined):
+            return code, last + 1
+        last += 1
+    raise ValueError(f"statement at line {line} does not end")
+
+
+def build_copy(rows, folder, source, links):
+    """The copy of the repository with every row behind the select."""
+    shadow(folder, source, links)
+    spans, notes = {}, {}
+    for row in rows:
+        line, reason = locate(row, folder / "rtl")
+        if line is None:
+            notes[row["id"]] = ("line gone", reason)
+            continue
+        path = folder / "rtl" / row["file"]
+        lines = path.read_text().splitlines()
+        code, last = statement(lines, line)
+        new = [mask(row["new"], False)[0].strip()] + code[1:]
+        text = selected(" ".join(code), " ".join(new), int(row["id"][1:]))
+        taken = spans.setdefault(row["file"], [])
+        if any(line <= end and start <= last for start, end, _ in taken):
+            raise SystemExit(f"{row['id']} shares a statement with another row")
+        taken.append((line, last, text))
+        notes[row["id"]] = ("", "" if line == int(row["line"]) else f"line now {line}")
+
+    # the select is declared on the line that closes the port list, so that
+    # line numbers stay as in the design
+    listing = []
+    for name, taken in spans.items():
+        path = folder / "rtl" / name
+        lines = path.read_text().splitlines()
+        for start, end, text in taken:
+            indent = lines[start - 1][:len(lines[start - 1]) - len(lines[start - 1].lstrip())]
+            lines[start - 1] = indent + text
+            for number in range(start, end):
+                lines[number] = ""
+            listing.append(f"{name}:{start}: {text}")
+        module = next(n for n, text in enumerate(lines) if re.match(r"\s*module\b", text))
+        ports = next(n for n in range(module, len(lines)) if re.match(r"\s*\);\s*$", lines[n]))
+        lines[ports] = lines[ports].rstrip() + DECLARE
+        path.write_text("\n".join(lines) + "\n")
+    (folder / "mutants.txt").write_text("\n".join(sorted(listing)) + "\n")
+    return notes
+
+
+# Build folders that a row shares with the copy's own build. The wcq and fq
+# testbenches are rebuilt inside their test recipe, so each row builds its own.
+SHARED_BUILDS = ["top/small", "top/large", "bch/bchenc", "bch/bchdec",
+                 "bch/bchdec_gf6", "bch/vectors"]
+
+
+def run_row(row, copy, build, timeout):
+    folder = build / "rows" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    for name in SHARED_BUILDS:
+        if (build / "base" / name).exists():
+            (folder / name).parent.mkdir(parents=True, exist_ok=True)
+            (folder / name).symlink_to((build / "base" / name).resolve())
+    return make(copy, folder, [row["test"]], timeout,
+                [f"SIM_ARGS=+mutant={int(row['id'][1:])}"])
 
 
 def run(args):
@@ -374,7 +473,8 @@ def run(args):
         raise SystemExit("no rows selected")
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    settled = read_settled()
+    active = [row for row in rows if row["id"] not in settled]
 
     # One snapshot of the repository serves every run, so that edits made
     # while the rows run cannot mix two versions of the RTL or testbench.
@@ -385,32 +485,45 @@ def run(args):
         shutil.rmtree(build / "source")
     shutil.copytree(ROOT, build / "source", symlinks=True,
                     ignore=lambda folder, names: skip & set(names) if Path(folder) == ROOT else [])
+    copy = build / "copy"
+    notes = build_copy(active, copy, build / "source", [])
 
-    # the clean design must pass every test first
-    def clean(test):
-        shadow(build / f"base_{test}", build / "source", args.link)
-        return make(build / f"base_{test}", test, args.timeout)[0] == "survived"
-
-    settled = read_settled()
-    tests = sorted({row["test"] for row in rows if row["id"] not in settled})
-    baseline = dict(zip(tests, pool.map(clean, tests)))
+    # Every test is built once and run with no row selected. One make call
+    # builds each testbench once however many tests share it.
+    tests = sorted({row["test"] for row in active if not notes[row["id"]][0]})
+    base = build / "base"
+    if base.exists():
+        shutil.rmtree(base)
+    for link in args.link:
+        name, target = link.split("=", 1)
+        (base / name).parent.mkdir(parents=True, exist_ok=True)
+        (base / name).symlink_to(Path(target).resolve())
+    outcome, seconds = make(copy, base, tests, args.base_timeout, ["-k", f"-j{args.jobs}"])
+    log = (base / "make.log").read_text()
+    failed = set(re.findall(r"^make: \*\*\* \[[^\]]*: (\S+)\] Error", log, re.M))
+    failed |= set(re.findall(r"^make: Target '(\S+)' not remade", log, re.M))
+    baseline = {test: outcome != "time-out" and test not in failed for test in tests}
+    print(f"baseline builds and runs: {outcome if outcome == 'time-out' else 'done'}, {seconds:.0f} s")
     for test, passed in baseline.items():
         print(f"baseline {test}: {'PASS' if passed else 'FAIL'}")
 
-    futures = {}
-    for row in rows:
-        if row["id"] not in settled and baseline[row["test"]]:
-            futures[row["id"]] = pool.submit(run_row, row, build, args.timeout, args.link)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    futures = {row["id"]: pool.submit(run_row, row, copy, build, args.timeout)
+                for row in active if not notes[row["id"]][0] and baseline[row["test"]]}
     results = []
     for row in rows:
         if row["id"] in settled:
             result, seconds, note = settled[row["id"]], 0.0, "not run, see mutants.rst"
+        elif notes[row["id"]][0]:
+            (result, note), seconds = notes[row["id"]], 0.0
         elif row["id"] in futures:
-            result, seconds, note = futures[row["id"]].result()
+            result, seconds = futures[row["id"]].result()
+            note = notes[row["id"]][1]
         else:
-            result, seconds, note = "not run", 0.0, "test fails on the clean design"
+            result, seconds, note = "not run", 0.0, "test fails on the copy with no row selected"
         results.append(row | {"result": result, "seconds": f"{seconds:.0f}", "note": note})
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {result}")
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {result}"
+              + (f" ({note})" if note else ""))
 
     # rows not run this time keep their last result
     fields = ["id", "unit", "file", "line", "kind", "test", "result", "seconds", "note"]
@@ -444,6 +557,8 @@ def main():
     running.add_argument("--ids", nargs="*", default=[])
     running.add_argument("-j", "--jobs", type=int, default=3)
     running.add_argument("--timeout", type=int, default=600)
+    running.add_argument("--base-timeout", type=int, default=3600,
+                         help="wall-clock limit of the builds and the runs with no row selected")
     running.add_argument("--link", nargs="*", default=[],
                          help="path=target, linked into every row's build folder")
     args = parser.parse_args()

@@ -9,7 +9,8 @@ BCH_PKGS := $(RTL)/psb_pkg.sv $(RTL)/psb_gf_pkg.sv $(wildcard $(RTL)/psb_crc_pkg
 BCH_RTL_DEPS := $(wildcard $(RTL)/psb_*.sv $(RTL)/*.vlt)
 BCH_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -y $(RTL) $(wildcard $(RTL)/*.vlt) $(BCH_PKGS)
-BCH_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet +vectors=$(BCH_VECTORS)
+BCH_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+quiet +vectors=$(BCH_VECTORS) \
+	$(SIM_ARGS)
 
 UNIT_TESTS += test-bchenc test-bchdec test-bchdec-gf6 test-bch-accuracy
 .PHONY: test-bchenc test-bchdec test-bchdec-gf6 test-bch-accuracy bch-vectors

@@ -35,7 +35,7 @@ test-fq:
 		if [ ! -x $$binary ]; then echo "fq $$name seed $$seed: not built"; \
 			status=1; continue; fi; \
 		$$binary +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
-			+dumps=$$dumps > $$log 2>&1; rc=$$?; \
+			+dumps=$$dumps $(SIM_ARGS) > $$log 2>&1; rc=$$?; \
 		grep -v -E '^- |^case |: pass$$' $$log; \
 		if [ $$rc -ne 0 ] || ! grep -q "^tb_psb_fq .* seed $$seed: PASS" $$log; then \
 			echo "fq $$name seed $$seed: FAIL (exit $$rc, log in $$log)"; status=1; fi; \

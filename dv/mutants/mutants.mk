@@ -1,18 +1,18 @@
-# Mutation check on copies of the RTL
+# Mutation check on a copy of the RTL
 
-MUTANT_UNITS ?= bchenc bchdec wcq seq regs
+# every unit unless a list is given
+MUTANT_UNITS ?=
 MUTANT_JOBS ?= 3
 MUTANT_TIMEOUT ?= 600
+MUTANT_BASE_TIMEOUT ?= 3600
 
-# Every row links the BCH vectors of the normal build, so galois runs once
-# and not once for each row.
-MUTANT_ARGS := -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+# The copy's build links the BCH vectors of the normal build, so galois runs
+# once and not once for each row.
+MUTANT_ARGS := -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --base-timeout $(MUTANT_BASE_TIMEOUT) \
 	--link bch/vectors=$(BUILD)/bch/vectors
 
-.PHONY: mutants mutants-all
+.PHONY: mutants
 
 mutants: bch-vectors
-	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run --units $(MUTANT_UNITS) $(MUTANT_ARGS)
-
-mutants-all: bch-vectors
-	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run $(MUTANT_ARGS)
+	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
+		$(MUTANT_ARGS)

@@ -16,7 +16,7 @@ test-pwr-div:
 		echo "build failed, log in $(PWR_BUILD)/div.build.log"; status=1; \
 	else \
 		$(PWR_BUILD)/div/Vtb_psb_pwrmon_div +verilator+rand+reset+2 +verilator+seed+3 \
-			+verilator+quiet > $(PWR_BUILD)/div.log 2>&1; rc=$$?; \
+			+verilator+quiet $(SIM_ARGS) > $(PWR_BUILD)/div.log 2>&1; rc=$$?; \
 		grep -v '^- ' $(PWR_BUILD)/div.log; \
 		if [ $$rc -ne 0 ] || ! grep -q '^tb_psb_pwrmon_div: PASS' $(PWR_BUILD)/div.log; then \
 			status=1; fi; \

@@ -13,7 +13,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
-TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet
+TOP_RUN_ARGS := +verilator+rand+reset+2 +verilator+quiet $(SIM_ARGS)
 
 # The file list when it exists (its paths are relative to $(RTL)/), otherwise
 # every RTL file, packages first

@@ -32,7 +32,7 @@ test-wcq:
 		if [ ! -x $$binary ]; then echo "wcq ENTRIES=$$entries seed $$seed: not built"; \
 			status=1; continue; fi; \
 		$$binary +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
-			+random_cycles=$$cycles > $$log 2>&1; rc=$$?; \
+			+random_cycles=$$cycles $(SIM_ARGS) > $$log 2>&1; rc=$$?; \
 		grep -v '^- ' $$log; \
 		if [ $$rc -ne 0 ] || ! grep -q "^tb_psb_wcq ENTRIES=$$entries seed $$seed: PASS" $$log; then \
 			status=1; fi; \

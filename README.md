@@ -70,14 +70,13 @@ make elab      # Yosys elaboration checks on both builds
 make test      # unit and top-level tests
 make model     # Murphi models (outside CI)
 make formal    # SymbiYosys proofs at small sizes (outside CI)
-make mutants   # mutation rows of the units listed in MUTANT_UNITS
+make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
 (`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
-formal`, `make synth` and `make mutants-all` run outside it because of their
-run time.
+formal` and `make synth` run outside it because of their run time.
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
