@@ -15,13 +15,23 @@ set_false_path -from [get_ports i_rst_n]
 report_design_area
 report_cell_usage
 
-# worst paths overall, between registers and to the outputs
+# worst paths overall, between registers, from the inputs and to the outputs
 report_worst_slack -max
 report_tns
 report_checks -path_delay max -format summary -digits 1
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -format summary -digits 1
+report_checks -path_delay max -from [all_inputs] -format summary -digits 1
 report_checks -path_delay max -to [all_outputs] -format summary -digits 1
+
+# Worst path through each of the resume page reads, the repeat-dump chains
+# and the tag stream. Small units are flattened into their parent, so the
+# patterns follow the netlist's names and not the RTL hierarchy.
+foreach unit {u_top/u_resume/u_fetch/* u_top/u_ckpt.u_chain/* u_top/u_seq/u_chain.* \
+    u_top/u_rdma/tag_* u_top/u_rdma/u_tag_fifo.*} {
+  puts "through $unit"
+  report_checks -path_delay max -through [get_cells -hierarchical $unit] -format summary -digits 1
+}
 
 # detail for fixing
 set reports $::env(REPORTS_DIR)
