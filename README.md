@@ -114,13 +114,14 @@ fixed seeds that target uses.
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after an incomplete dump, cut at a random cycle from the line drop to past the seal | resume agrees with the model at 1,990 of 2,000 points | 1,999 of 2,000 agreed (3,175 s in three simulator runs, on the RTL of this README). Of the trials, 667 were repeat dumps (338 from SEALED, 329 from IDLE), 302 had an energy cut and 441 a poisoned entry. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (227, 76, 88, 376, 230), in programs of those pages (54, 23, 20, 68, 43), with a retarget pending (101), between seal copies (54), before the first page (20), between pages (6), after the seal (215) and after a seal that failed (17). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (81, 50, 56, 195, 114), in programs (12, 5, 12, 41, 27), with a retarget pending (42), between seal copies (25), before the first page (8), after the seal (118) and after a seal that failed (2). The one miss (trial 1642, seed 42) is a flash model error, see the known issues, so the target reports FAIL although the agreement figure is met. `top-power_cut_short` agrees at 50 of 50 | `power-cut` (outside `make test`), and 50 of the trials on fixed seeds in `top-power_cut_short` |
-| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
-| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
-| Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 401,705 cells, 119 of them macros, 151,263 µm² of which 95,689 µm² in macros, 36 minutes with `SYNTH_CORES=2` (Yosys used one core, 1.3 GB at most) | `make synth` (outside CI) |
+| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +466.1 ps, from `i_paddr[0]` to `u_regs.u_log` `dropped_r[9]`, which is also the worst input path | `make synth` (outside CI) |
+| Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
+| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
-The `make synth` figures were measured on the RTL before the repeat-dump chains, the tag pages and the two-decoder resume were built, and have not been measured again since. The slacks come from an ideal clock and no wire load, and
+The `make synth` figures come from one run on the RTL of this README. The slacks come from an ideal clock and no wire load, and
 leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
 uses as it is.
@@ -133,7 +134,6 @@ uses as it is.
 | Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
-| Synthesis of the current RTL | `make synth` has not been rerun since the repeat-dump chains, the tag pages and the two-decoder resume were built. The pass-2 read pick in `psb_resume_fetch` (channel compares over eight slots, then a priority pick) and its verdict-to-page-table path are new and untimed |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | Resume pass 2 assumes fq's decoder rotation | the pass-2 page reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, with no assertion that the count matches fq's own pointer. A new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% |
 | Power return during a repeat dump's freeze sweep | the `DUMP_` count registers can show the empty new dump rather than the chain after that abort, while the specification says they show the whole chain. Seen in the RTL of the sequencer and checkpoint units, no test checks it |
