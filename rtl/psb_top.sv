@@ -748,4 +748,22 @@ module psb_top
       .i_scan_win_rdata   (scan_win_rdata)
   );
 
+`ifndef SYNTHESIS
+  // Resume tells which decoder answers a read by counting the reads that fq
+  // accepts, so its count has to stay in step with fq's decoder pointer. One
+  // accepted read may wait in fq's holding register, where the pointer has
+  // not moved yet.
+  int held_decoder;
+  assign held_decoder = (32'(u_fq.u_read.dec_ptr_r) == DECODERS - 1) ? 0
+      : 32'(u_fq.u_read.dec_ptr_r) + 1;
+
+  property p_decoder_rotation;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(u_resume.u_fetch.lane_r) ==
+        (u_fq.u_read.hold_valid_r ? held_decoder : 32'(u_fq.u_read.dec_ptr_r));
+  endproperty
+  a_decoder_rotation :
+  assert property (p_decoder_rotation)
+  else $error("psb_top resume and fq disagree on the next read's decoder");
+`endif
+
 endmodule
