@@ -255,7 +255,8 @@ Row m03 turns the clamp of ``PAGES_PER_BLOCK`` to the scan's block size from
 ``>`` into ``>=``. Both forms give the block size when the two are equal, so
 the change cannot be seen. eqy proved the mutant equal to
 ``psb_resume_scan`` at its default parameters (8 channels, 4 dies), with the
-``sat`` strategy on all 1,512 partitions. The clamp does not depend on either
+``sat`` strategy on all 1,559 partitions of the current RTL (about 7
+minutes). The clamp does not depend on either
 parameter. To repeat the proof, copy ``rtl/`` into ``gold/`` and ``gate/``,
 apply the row to ``gate/psb_resume_scan.sv`` and run ``eqy -f
 dv/mutants/m03.eqy`` in that folder.
