@@ -447,7 +447,7 @@ endtask
 
 // A small chain: 40 entries, energy for about 12 entries a dump
 task automatic small_chain_start(bit [31:0] generation, int count, output model_dump first,
-                                 output model_entry_t entries[$]);
+                                 output model_entry_t entries[$], input int debounce = 0);
   int used[$];
   bit [31:0] energy;
   default_config();
@@ -459,6 +459,7 @@ task automatic small_chain_start(bit [31:0] generation, int count, output model_
   settle_energy(1800, energy);
   reserve_for(count, energy, 20000);
   write_config();
+  if (debounce != 0) u_apb.write(REG_DEBOUNCE_WINDOW, debounce);
   scan.delete();
   pool_scan(scan);
   u_apb.write(REG_SCAN_COUNT, scan.size());

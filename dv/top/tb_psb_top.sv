@@ -597,6 +597,7 @@ module tb_psb_top;
   `include "psb_repeat_tests.svh"
   `include "psb_large_tests.svh"
   `include "psb_health_tests.svh"
+  `include "psb_irq_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -642,7 +643,10 @@ module tb_psb_top;
       "health_reset",
       "log_dump",
       "log_cases",
-      "log_irq"
+      "log_irq",
+      "log_irq_more",
+      "repeat_freeze_return",
+      "repeat_idle_return"
   };
 
   function automatic void finish_test();
@@ -718,5 +722,8 @@ module tb_psb_top;
   `PSB_TEST(log_dump)
   `PSB_TEST(log_cases)
   `PSB_TEST(log_irq)
+  `PSB_TEST(log_irq_more)
+  `PSB_TEST(repeat_freeze_return)
+  `PSB_TEST(repeat_idle_return)
 
 endmodule

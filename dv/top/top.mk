@@ -9,7 +9,7 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
-	dv/top/psb_health_tests.svh dv/top/top.mk \
+	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -236,3 +236,16 @@ top-log_cases: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-log_irq: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,log_irq,small,66,+timeout=2000000)
+
+# Interrupts of the dump, chain and resume events, and power returns before
+# a repeat dump's freeze. Each goes into TOP_TESTS once it passes.
+.PHONY: top-log_irq_more top-repeat_freeze_return top-repeat_idle_return
+
+top-log_irq_more: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,log_irq_more,small,67,+timeout=8000000)
+
+top-repeat_freeze_return: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_freeze_return,small,68,+timeout=6000000)
+
+top-repeat_idle_return: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,repeat_idle_return,small,69,+timeout=6000000)

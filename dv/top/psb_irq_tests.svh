@@ -1,0 +1,738 @@
+// Interrupts of the dump, chain and resume events, and power returns
+// before the freeze of a repeat dump, included in tb_psb_top
+
+// Interrupt line history
+
+typedef struct {
+  longint unsigned at;
+  bit level;
+} irq_change_t;
+
+irq_change_t irq_changes[$];
+logic irq_level_seen;
+
+always @(posedge clk) begin
+  if (irq !== irq_level_seen) begin
+    irq_changes.push_back('{cycle, irq === 1'b1});
+    irq_level_seen = irq;
+  end
+end
+
+function automatic bit irq_at(longint unsigned at);
+  bit level;
+  level = 0;
+  foreach (irq_changes[index]) begin
+    if (irq_changes[index].at > at) break;
+    level = irq_changes[index].level;
+  end
+  return level;
+endfunction
+
+// DUMP_PAGES as polled during a run: the value a read returned, and the
+// cycles between which its setup cycle fell
+typedef struct {
+  longint unsigned from;
+  longint unsigned till;
+  bit [31:0] value;
+} page_sample_t;
+
+page_sample_t page_samples[$];
+bit page_poll_on;
+bit irq_clear_on;
+bit [31:0] irq_status_seen;
+bit irq_helpers_started;
+
+task automatic page_poller();
+  forever begin
+    longint unsigned from;
+    bit [31:0] value;
+    @(posedge clk);
+    if (!page_poll_on) continue;
+    from = cycle;
+    u_apb.read(REG_DUMP_PAGES, value);
+    if (page_poll_on) page_samples.push_back('{from, cycle, value});
+  end
+endtask
+
+// With the interrupt enabled, IRQ_STATUS is read and cleared whenever the
+// line is high, so that every later event can raise it again
+task automatic irq_clearer();
+  forever begin
+    bit [31:0] value;
+    @(posedge clk);
+    if (!irq_clear_on || !irq) continue;
+    u_apb.read(REG_IRQ_STATUS, value);
+    irq_status_seen |= value;
+    if (value != 0) u_apb.write(REG_IRQ_STATUS, value);
+  end
+endtask
+
+// What the log entries of one event must show
+typedef enum int {
+  ARG_VALUE,
+  ARG_PAGES,
+  ARG_RESUME
+} arg_kind_e;
+
+typedef struct {
+  int        code;
+  bit [15:0] modes;
+  bit [31:0] field;
+  arg_kind_e kind;
+  bit [31:0] first;
+  bit [31:0] second;
+  int        count;
+} irq_target_t;
+
+function automatic bit [15:0] mode_set(int first, int last = -1);
+  bit [15:0] set;
+  set = 0;
+  if (last < 0) last = first;
+  for (int mode = first; mode <= last; mode++) set[mode] = 1;
+  return set;
+endfunction
+
+function automatic irq_target_t target(int code, bit [15:0] modes, bit [31:0] field,
+                                       arg_kind_e kind, bit [31:0] first = 0,
+                                       bit [31:0] second = 0, int count = -1);
+  return '{code, modes, field, kind, first, (kind == ARG_VALUE && second == 0) ? first : second,
+           count};
+endfunction
+
+// Clean log, line history and helpers before the events of a run
+task automatic irq_prepare(bit enabled, irq_target_t targets[$]);
+  bit [31:0] mask;
+  mask = 0;
+  foreach (targets[index]) mask[targets[index].code] = 1;
+  if (!irq_helpers_started) begin
+    irq_helpers_started = 1;
+    fork
+      page_poller();
+      irq_clearer();
+    join_none
+  end
+  u_apb.write(REG_IRQ_ENABLE, enabled ? mask : 0);
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  wait_cycles(4);
+  irq_changes.delete();
+  irq_level_seen = irq;
+  irq_changes.push_back('{cycle, irq === 1'b1});
+  page_samples.delete();
+  irq_status_seen = 0;
+  irq_clear_on = enabled;
+  page_poll_on = 1;
+endtask
+
+// DUMP_PAGES bounds at a pulse cycle from the polled reads. The register
+// only grows from reset to the seal, so every read set up before the pulse
+// gives a lower bound and every read set up after it an upper bound.
+function automatic void pages_at(longint unsigned pulse, output bit [31:0] low,
+                                 output bit [31:0] high, output bit bounded);
+  low = 0;
+  high = 32'hFFFF_FFFF;
+  bounded = 0;
+  foreach (page_samples[index]) begin
+    if (page_samples[index].till <= pulse && page_samples[index].value > low)
+      low = page_samples[index].value;
+    if (page_samples[index].from >= pulse && page_samples[index].value < high) begin
+      high = page_samples[index].value;
+      bounded = 1;
+    end
+  end
+endfunction
+
+// The log, the status bits and the line against the targets of a run
+task automatic irq_check(string label, bit enabled, irq_target_t targets[$]);
+  log_record_t seen[$];
+  bit [31:0] mask;
+  bit [31:0] status;
+  bit [31:0] events;
+  bit [31:0] recorded;
+  longint unsigned pulses[$];
+  longint unsigned first_pulse;
+  int rises;
+
+  irq_clear_on = 0;
+  page_poll_on = 0;
+  wait_cycles(80);
+  mask = 0;
+  foreach (targets[index]) mask[targets[index].code] = 1;
+  u_apb.read(REG_IRQ_STATUS, status);
+  u_apb.read(REG_EVENT_STATUS, events);
+  recorded = status | irq_status_seen;
+  drain_log(seen);
+  u_apb.expect_read(REG_LOG_DROPPED, 0);
+  foreach (seen[index]) $display("%s: log %0d: %s", label, index, entry_text(seen[index]));
+
+  foreach (targets[index]) begin
+    irq_target_t want;
+    int found;
+    int count;
+    want  = targets[index];
+    found = 0;
+    foreach (seen[entry]) begin
+      bit [31:0] arg;
+      bit arg_ok;
+      longint unsigned pulse;
+      if (seen[entry].code != want.code) continue;
+      found++;
+      arg = seen[entry].arg;
+      pulse = reset_end_cycle + seen[entry].stamp;
+      pulses.push_back(pulse);
+      if (!want.modes[seen[entry].mode])
+        tb_error($sformatf("%s: event %0d logged in mode %0d, expected one of %b", label,
+                           want.code, seen[entry].mode, want.modes));
+      arg_ok = (arg & ~want.field) == 0;
+      case (want.kind)
+        ARG_VALUE: arg_ok &= arg == want.first || arg == want.second;
+        ARG_PAGES: begin
+          bit [31:0] low;
+          bit [31:0] high;
+          bit bounded;
+          pages_at(pulse, low, high, bounded);
+          if (!bounded)
+            tb_error($sformatf("%s: event %0d, no DUMP_PAGES read after its pulse", label,
+                               want.code));
+          arg_ok &= arg >= low && arg <= high;
+          $display("%s: event %0d argument %0d, DUMP_PAGES between %0d and %0d at the pulse",
+                   label, want.code, arg, low, high);
+        end
+        ARG_RESUME: arg_ok &= (arg[1:0] == 0 || arg[1:0] == 3) && arg[2] == 0 && arg[7:4] == 0;
+        default: ;
+      endcase
+      if (!arg_ok)
+        tb_error($sformatf("%s: event %0d logged with argument %h, expected %h or %h under %h",
+                           label, want.code, arg, want.first, want.second, want.field));
+    end
+    if (found == 0) tb_error($sformatf("%s: event %0d not logged", label, want.code));
+    if (want.count >= 0 && found != want.count)
+      tb_error($sformatf("%s: event %0d logged %0d times, expected %0d", label, want.code, found,
+                         want.count));
+    read_event_count(want.code, count);
+    if (count != found)
+      tb_error($sformatf("%s: EVENT_COUNT%0d reads %0d, %0d logged", label, want.code, count,
+                         found));
+    if (!events[want.code])
+      tb_error($sformatf("%s: EVENT_STATUS %h misses event %0d", label, events, want.code));
+    if (!recorded[want.code])
+      tb_error($sformatf("%s: IRQ_STATUS never showed event %0d", label, want.code));
+  end
+
+  // enabled: high two cycles after every pulse, and no rise without one.
+  // Disabled: never high.
+  rises = 0;
+  if (enabled) begin
+    first_pulse = '1;
+    foreach (pulses[index]) begin
+      if (pulses[index] < first_pulse) first_pulse = pulses[index];
+      if (!irq_at(pulses[index] + 2))
+        tb_error($sformatf("%s: o_irq low two cycles after a pulse in cycle %0d", label,
+                           pulses[index]));
+    end
+    if (pulses.size() != 0 && irq_at(first_pulse + 1))
+      tb_error($sformatf("%s: o_irq high before the first enabled event", label));
+    foreach (irq_changes[index]) begin
+      bit explained;
+      if (index == 0 || !irq_changes[index].level) continue;
+      rises++;
+      explained = 0;
+      foreach (pulses[pulse]) if (pulses[pulse] + 2 == irq_changes[index].at) explained = 1;
+      if (!explained)
+        tb_error($sformatf("%s: o_irq rose in cycle %0d with no enabled event two cycles before",
+                           label, irq_changes[index].at));
+    end
+  end else begin
+    foreach (irq_changes[index]) begin
+      if (irq_changes[index].level) begin
+        tb_error($sformatf("%s: o_irq high in cycle %0d with IRQ_ENABLE zero", label,
+                           irq_changes[index].at));
+        break;
+      end
+    end
+    if ((status & mask) != mask)
+      tb_error($sformatf("%s: IRQ_STATUS %h, expected bits %h set", label, status, mask));
+  end
+  $display("[%0d] %s: %0d target pulses, interrupt %s, %0d rises", cycle, label, pulses.size(),
+           enabled ? "enabled" : "disabled", rises);
+  u_apb.write(REG_IRQ_ENABLE, 0);
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+endtask
+
+// Scenarios, each from a fresh reset
+
+typedef enum int {
+  RUN_CLASS_CUT,
+  RUN_BUDGETS,
+  RUN_NO_ROOM,
+  RUN_PROGRAM_FAILS,
+  RUN_REPEAT,
+  RUN_RESUME_STOP
+} irq_run_e;
+
+// Programs of the run before are forgotten, so that the seal checks count
+// the pages of this run only
+task automatic dump_knobs();
+  u_pm.set_all(10);
+  u_host.quiesce_delay = 30;
+  fail_rules.delete();
+  progs.delete();
+  seal_data.delete();
+  programs_outstanding = 0;
+endtask
+
+// Class cut: energy for 12 of 40 entries
+task automatic irq_class_cut(bit enabled, string label);
+  irq_target_t targets[$];
+  int used[$];
+  model_entry_t entries[$];
+  model_entry_t by_class[CLASSES][$];
+  model_dump dump;
+  bit [31:0] energy;
+  bit [31:0] cut_arg;
+  bit found;
+
+  default_config();
+  cfg.generation = 300;
+  u_pmic.voltage(1800);
+  bring_up();
+  settle_energy(1800, energy);
+  reserve_for(12, energy, 20000);
+  write_config();
+  load_pool();
+  targets.push_back(target(EV_CLASS_CUT, mode_set(MODE_DRAIN), 32'h0003_1FFF, ARG_VALUE, 0, 0, 1));
+  irq_prepare(enabled, targets);
+  wait_sweep();
+  arm();
+  write_entries(40, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_SEALED, 600000);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  tb_check::check_dump(dump);
+  if (!dump.class_cut) tb_error($sformatf("%s: the model does not cut this dump", label));
+
+  // the first entry in drain order that the energy rule skipped
+  foreach (entries[index]) by_class[entries[index].class_id].push_back(entries[index]);
+  found = 0;
+  for (int class_id = 0; class_id < CLASSES && !found; class_id++) begin
+    by_class[class_id].sort() with (item.stamp);
+    foreach (by_class[class_id][index]) begin
+      if (dump.status[by_class[class_id][index].entry] == ST_SKIPPED) begin
+        cut_arg = (32'(class_id) << 16) | 32'(by_class[class_id][index].entry);
+        found = 1;
+        break;
+      end
+    end
+  end
+  targets[0].first  = cut_arg;
+  targets[0].second = cut_arg;
+  irq_check(label, enabled, targets);
+endtask
+
+// DRAIN, JOURNAL and SEAL budgets too short for 200 entries and a journal
+// tail of two pages
+task automatic irq_budgets(bit enabled, string label);
+  irq_target_t targets[$];
+  int used[$];
+
+  default_config();
+  cfg.generation = 310;
+  bring_up();
+  write_config();
+  u_apb.write(REG_DRAIN_BUDGET, 100);
+  u_apb.write(REG_JOURNAL_BUDGET, 1);
+  u_apb.write(REG_SEAL_BUDGET, 1);
+  load_pool();
+  targets.push_back(target(EV_DRAIN_TIMEOUT, mode_set(MODE_DRAIN), 32'h1FFF, ARG_PAGES, 0, 0, 1));
+  targets.push_back(target(EV_JOURNAL_TIMEOUT, mode_set(MODE_JOURNAL), 32'h1FFF, ARG_PAGES, 0, 0,
+                           1));
+  targets.push_back(target(EV_SEAL_TIMEOUT, mode_set(MODE_SEAL), 32'h1FFF, ARG_PAGES, 0, 0, 1));
+  irq_prepare(enabled, targets);
+  wait_sweep();
+  arm();
+  write_entries(200, -1, used);
+  u_host.wait_idle();
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_SEALED, 1000000);
+  irq_check(label, enabled, targets);
+endtask
+
+// Pool of two blocks of two pages: every data page and the journal are
+// cut for space
+task automatic irq_no_room(bit enabled, string label);
+  irq_target_t targets[$];
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+
+  default_config();
+  cfg.generation = 320;
+  pages_per_block = 2;
+  bring_up();
+  write_config();
+  load_min_pool();
+  targets.push_back(target(EV_POOL_EXHAUSTED, mode_set(MODE_DRAIN), 32'h1FFF, ARG_PAGES, 0, 0, 1));
+  targets.push_back(target(EV_JOURNAL_TRUNC, mode_set(MODE_DRAIN, MODE_JOURNAL), 32'h1FFF,
+                           ARG_PAGES, 0, 0, 1));
+  irq_prepare(enabled, targets);
+  wait_sweep();
+  arm();
+  write_entries(20, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_SEALED, 1000000);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (!dump.pool_exhausted || !dump.journal_truncated)
+    tb_error($sformatf("%s: the model does not cut both the data pages and the journal", label));
+  irq_check(label, enabled, targets);
+endtask
+
+// One block per die: data page 1 fails on four dies and is not placed, and
+// the seal fails on four more. Every failed block retires its die.
+task automatic irq_program_fails(bit enabled, string label);
+  irq_target_t targets[$];
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  bit [31:0] pages;
+
+  default_config();
+  cfg.generation = 330;
+  pool_blocks = 1;
+  bring_up();
+  write_config();
+  load_pool();
+  wait_sweep();
+  arm();
+  write_entries(24, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  targets.push_back(target(EV_SEAL_FAIL, mode_set(MODE_SEAL, MODE_SEALED), 32'h1FFF, ARG_VALUE,
+                           dump.n, dump.n, 1));
+  targets.push_back(target(EV_PROG_FAIL, mode_set(MODE_DRAIN, MODE_SEALED), 0, ARG_VALUE, 0, 0, 8));
+  targets.push_back(target(EV_DIE_RETIRED, mode_set(MODE_DRAIN, MODE_SEALED), 0, ARG_VALUE));
+  targets.push_back(target(EV_PAGE_UNPLACED, mode_set(MODE_DRAIN, MODE_SEALED), 32'hFFF, ARG_VALUE,
+                           1, dump.n));
+  irq_prepare(enabled, targets);
+  fail_rules.push_back('{cfg.generation, 1, PT_DATA, 4, FAIL_DAMAGED});
+  fail_rules.push_back('{cfg.generation, -1, PT_SEAL, 8, FAIL_DAMAGED});
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_SEALED, 1000000);
+  fail_rules.delete();
+  u_apb.read(REG_DUMP_PAGES, pages);
+  if (pages != dump.n) tb_error($sformatf("%s: DUMP_PAGES %0d, the model has N = %0d", label, pages,
+                                          dump.n));
+  u_apb.expect_read(REG_STATUS, STATUS_SEAL_FAILED, STATUS_SEAL_FAILED);
+  irq_check(label, enabled, targets);
+endtask
+
+// Repeat dump from SEALED, then one refused at its freeze because the
+// minimal pool is used up
+task automatic irq_repeat(bit enabled, string label);
+  irq_target_t targets[$];
+  int used[$];
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+
+  default_config();
+  cfg.generation = 340;
+  pages_per_block = 4;
+  bring_up();
+  write_config();
+  load_min_pool();
+  wait_sweep();
+  arm();
+  write_entries(20, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_SEALED, 1000000);
+  first = psb_model::predict_dump(cfg, entries, dram_errors);
+  check_chain_dump(first, label);
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  if (!second.refused) tb_error($sformatf("%s: the model lets the repeat dump go on", label));
+  power_return();
+
+  targets.push_back(target(EV_REPEAT_DUMP, mode_set(MODE_SHED) | mode_set(MODE_SEALED), 32'h1FFF,
+                           ARG_VALUE, first.n, first.n, 1));
+  targets.push_back(target(EV_REPEAT_REFUSED, mode_set(MODE_QUIESCE) | mode_set(MODE_SEALED), 0,
+                           ARG_VALUE, 0, 0, 1));
+  irq_prepare(enabled, targets);
+  u_pmic.power_fail(2'b01);
+  wait_event_count(EV_REPEAT_REFUSED, 1, 200000, label);
+  wait_mode(MODE_SEALED, 200000);
+  expect_no_pages(first.generation + 1, label);
+  irq_check(label, enabled, targets);
+endtask
+
+// A fault stops RESUME in pass 1
+task automatic irq_resume_stop(bit enabled, string label);
+  irq_target_t targets[$];
+  model_dump dump;
+
+  default_config();
+  cfg.generation = 350;
+  dump_for_resume(dump);
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  targets.push_back(target(EV_RESUME_STOPPED, mode_set(MODE_IDLE, MODE_RESUME), 32'hFF, ARG_RESUME,
+                           0, 0, 1));
+  irq_prepare(enabled, targets);
+  reads_issued = 0;
+  start_resume();
+  while (reads_issued < 12) @(posedge clk);
+  u_pmic.power_fail(2'b01);
+  while (!fault_seen) @(posedge clk);
+  wait_resume_end(200000);
+  u_apb.expect_read(REG_RESUME_STATUS, 3, 32'h7);
+  irq_check(label, enabled, targets);
+endtask
+
+task automatic test_log_irq_more();
+  irq_run_e runs[] = '{RUN_CLASS_CUT, RUN_BUDGETS, RUN_NO_ROOM, RUN_PROGRAM_FAILS, RUN_REPEAT,
+                       RUN_RESUME_STOP};
+  foreach (runs[index]) begin
+    for (int enabled = 0; enabled < 2; enabled++) begin
+      string label;
+      label = $sformatf("%s %s", runs[index].name(), enabled ? "enabled" : "disabled");
+      dump_knobs();
+      case (runs[index])
+        RUN_CLASS_CUT: irq_class_cut(enabled, label);
+        RUN_BUDGETS: irq_budgets(enabled, label);
+        RUN_NO_ROOM: irq_no_room(enabled, label);
+        RUN_PROGRAM_FAILS: irq_program_fails(enabled, label);
+        RUN_REPEAT: irq_repeat(enabled, label);
+        RUN_RESUME_STOP: irq_resume_stop(enabled, label);
+        default: ;
+      endcase
+    end
+  end
+endtask
+
+// Power returns before the freeze of a repeat dump
+
+// Mode changes and the quiesce handshake, by cycle
+longint unsigned drain_entered;
+longint unsigned quiesce_ack_rise;
+longint unsigned quiesce_ack_fall;
+bit fence_watch;
+bit flush_watch;
+mode_e mode_last;
+logic quiesce_ack_last;
+
+always @(posedge clk) begin
+  if (top_mode == MODE_DRAIN && mode_last != MODE_DRAIN) drain_entered = cycle;
+  if (quiesce_ack && !quiesce_ack_last) quiesce_ack_rise = cycle;
+  if (!quiesce_ack && quiesce_ack_last) quiesce_ack_fall = cycle;
+  if (rst_n && fence_watch && top_mode == MODE_FENCE)
+    tb_error("a repeat dump entered FENCE");
+  if (rst_n && flush_watch && fl_ready && top_mode != MODE_IDLE)
+    tb_error($sformatf("flush ready high in mode %0d of a repeat dump from IDLE", top_mode));
+  mode_last = top_mode;
+  quiesce_ack_last = quiesce_ack;
+end
+
+function automatic bit ack_high_at(longint unsigned at);
+  return quiesce_ack_rise <= at && !(quiesce_ack_fall > quiesce_ack_rise && quiesce_ack_fall <= at);
+endfunction
+
+typedef enum int {
+  HIT_SHED,
+  HIT_QUIESCE,
+  HIT_FREEZE,
+  HIT_DRAIN
+} return_hit_e;
+
+// The chain registers after an aborted repeat dump show the chain up to
+// the last sealed dump
+task automatic expect_chain_registers(model_dump chain, string label);
+  bit [31:0] value;
+  u_apb.read(REG_DUMP_PERSISTED, value);
+  if (value != chain.persisted)
+    tb_error($sformatf("%s: DUMP_PERSISTED %0d, the chain has %0d", label, value, chain.persisted));
+  u_apb.read(REG_DUMP_SKIPPED, value);
+  if (value != chain.skipped)
+    tb_error($sformatf("%s: DUMP_SKIPPED %0d, the chain has %0d", label, value, chain.skipped));
+  u_apb.read(REG_DUMP_POISONED, value);
+  if (value != chain.poisoned)
+    tb_error($sformatf("%s: DUMP_POISONED %0d, the chain has %0d", label, value, chain.poisoned));
+  u_apb.read(REG_DUMP_PAGES, value);
+  if (value != chain.n)
+    tb_error($sformatf("%s: DUMP_PAGES %0d, the chain has N = %0d", label, value, chain.n));
+  u_apb.read(REG_DUMP_LINKS, value);
+  if (value != chain.dump_links_word())
+    tb_error($sformatf("%s: DUMP_LINKS %h, the chain gives %h", label, value,
+                       chain.dump_links_word()));
+
+  // the aborted dump started but its generation is not used, so either
+  // reading is allowed here
+  u_apb.read(REG_DUMP_GENERATION, value);
+  if (value != chain.generation && value != chain.generation + 1)
+    tb_error($sformatf("%s: DUMP_GENERATION %0d, expected %0d or %0d", label, value,
+                       chain.generation, chain.generation + 1));
+endtask
+
+function automatic void return_summary(string label, int hits[4]);
+  string names[4] = '{"SHED", "QUIESCE before the acknowledgment", "the freeze", "DRAIN or later"};
+  foreach (hits[index]) $display("%s: %0d returns in %s", label, hits[index], names[index]);
+endfunction
+
+// Faults after the chain's last dump, each with the power back a little
+// later than the one before, until a return falls in DRAIN and the repeat
+// dump goes on to its seal. Returns before DRAIN abort to the start mode.
+task automatic return_sweep(model_dump chain, bit from_idle, string label, ref int hits[4]);
+  longint unsigned delay;
+  int attempt;
+  bit sealed;
+  int dumps_before;
+
+  read_event_count(EV_REPEAT_DUMP, dumps_before);
+  delay = 0;
+  attempt = 0;
+  sealed = 0;
+  while (!sealed) begin
+    log_record_t seen[$];
+    log_record_t returned;
+    int returns;
+    longint unsigned pulse;
+    longint unsigned start;
+    return_hit_e hit;
+    mode_e after;
+    string step;
+
+    step = $sformatf("%s, power back %0d cycles after the fault", label, delay);
+    drain_log(seen);
+    fault_qualified();
+    fence_watch = 1;
+    flush_watch = from_idle;
+    wait_cycles(int'(delay));
+    u_pmic.power_up();
+    wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
+    start = cycle;
+    while (top_mode == MODE_SHED || top_mode == MODE_QUIESCE) begin
+      @(posedge clk);
+      if (cycle - start > 200000) tb_fail($sformatf("%s: the repeat dump stays in mode %0d", step,
+                                                    top_mode));
+    end
+    after = top_mode;
+    fence_watch = 0;
+    flush_watch = 0;
+
+    // where the return was qualified, from its log entry
+    wait_cycles(60);
+    drain_log(seen);
+    returns = 0;
+    foreach (seen[index]) begin
+      if (seen[index].code == EV_RETURN) begin
+        returned = seen[index];
+        returns++;
+      end
+    end
+    if (returns != 1) begin
+      tb_error($sformatf("%s: %0d RETURN entries logged", step, returns));
+      break;
+    end
+    pulse = reset_end_cycle + returned.stamp;
+    case (returned.mode)
+      MODE_SHED: hit = HIT_SHED;
+      MODE_QUIESCE: hit = ack_high_at(pulse) ? HIT_FREEZE : HIT_QUIESCE;
+      MODE_DRAIN, MODE_JOURNAL, MODE_SEAL: hit = HIT_DRAIN;
+      default: begin
+        tb_error($sformatf("%s: RETURN logged in mode %0d", step, returned.mode));
+        break;
+      end
+    endcase
+    hits[hit]++;
+    $display("[%0d] %s: return in %s (cycle %0d, DRAIN entered in %0d), then mode %0d", cycle,
+             step, hit.name(), pulse, drain_entered, after);
+
+    if (hit == HIT_DRAIN) begin
+      // from DRAIN on only logged, and the repeat dump is sealed
+      if (after == (from_idle ? MODE_IDLE : MODE_SEALED))
+        tb_error($sformatf("%s: a return in DRAIN aborted the repeat dump", step));
+      sealed = 1;
+    end else begin
+      // the abort: back to the start mode, admission closed, nothing written
+      if (after != (from_idle ? MODE_IDLE : MODE_SEALED)) begin
+        if (drain_entered == pulse + 1)
+          $display("%s: DRAIN entered in the cycle after the return, the dump goes on", step);
+        else tb_error($sformatf("%s: mode %0d after a return before DRAIN", step, after));
+        sealed = 1;
+      end else begin
+        int dumps;
+        wait_cycles(20);
+        u_apb.expect_read(REG_STATUS, from_idle ? MODE_IDLE : MODE_SEALED, 32'hF);
+        if (adm_ready) tb_error($sformatf("%s: admission open after the abort", step));
+        if (from_idle) begin
+          if (shed_req != 0 || quiesce_req)
+            tb_error($sformatf("%s: shed %h or quiesce %0d still requested in IDLE", step,
+                               shed_req, quiesce_req));
+          if (!fl_ready) tb_error($sformatf("%s: flush events not taken after the abort", step));
+        end else if (shed_req != shed_mask || !quiesce_req) begin
+          tb_error($sformatf("%s: shed %h or quiesce %0d dropped in SEALED", step, shed_req,
+                             quiesce_req));
+        end
+        expect_no_pages(chain.generation + 1, step);
+        expect_chain_registers(chain, step);
+        read_event_count(EV_REPEAT_DUMP, dumps);
+        if (dumps != dumps_before + attempt + 1)
+          tb_error($sformatf("%s: REPEAT_DUMP counted %0d times, expected %0d", step, dumps,
+                             dumps_before + attempt + 1));
+      end
+    end
+    attempt++;
+    delay += (delay < 128) ? 1 : delay / 16;
+    if (delay > 40000) tb_fail($sformatf("%s: no return reached DRAIN", label));
+  end
+endtask
+
+// From SEALED, where the shed and quiesce acknowledgments are still high,
+// so the repeat dump goes through SHED at once and waits in QUIESCE for the
+// freeze only. G keeps 12 of 40 entries, and a debounce window of one
+// cycle lets a return qualify a few cycles after the line rises.
+task automatic test_repeat_freeze_return();
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+  int hits[4];
+
+  small_chain_start(400, 12, first, entries, 1);
+  power_return();
+  foreach (hits[index]) hits[index] = 0;
+  return_sweep(first, 0, "from SEALED", hits);
+  return_summary("from SEALED", hits);
+  if (hits[HIT_FREEZE] == 0) tb_error("from SEALED: no return fell in the freeze");
+  wait_sealed(600000, 0, "G + 1");
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  check_chain_dump(second, "G + 1 after the aborts");
+  expect_event_count(EV_REPEAT_REFUSED, 0, "from SEALED");
+endtask
+
+// From IDLE after RELEASE, where SHED and QUIESCE wait for their
+// acknowledgments
+task automatic test_repeat_idle_return();
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+  int hits[4];
+
+  small_chain_start(410, 12, first, entries, 1);
+  power_return();
+  release_block();
+  reopen_checks();
+  u_host.open = 0;
+  foreach (hits[index]) hits[index] = 0;
+  return_sweep(first, 1, "from IDLE", hits);
+  return_summary("from IDLE", hits);
+  if (hits[HIT_SHED] == 0 || hits[HIT_QUIESCE] == 0 || hits[HIT_FREEZE] == 0)
+    tb_error("from IDLE: the returns missed SHED, QUIESCE or the freeze");
+  wait_sealed(600000, 0, "G + 1");
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  check_chain_dump(second, "G + 1 after the aborts");
+  expect_event_count(EV_REPEAT_REFUSED, 0, "from IDLE");
+endtask
