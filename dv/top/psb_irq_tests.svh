@@ -572,6 +572,7 @@ task automatic expect_chain_registers(model_dump chain, string label);
   // the aborted dump started but its generation is not used, so either
   // reading is allowed here
   u_apb.read(REG_DUMP_GENERATION, value);
+  $display("%s: DUMP_GENERATION %0d", label, value);
   if (value != chain.generation && value != chain.generation + 1)
     tb_error($sformatf("%s: DUMP_GENERATION %0d, expected %0d or %0d", label, value,
                        chain.generation, chain.generation + 1));
@@ -686,7 +687,7 @@ task automatic return_sweep(model_dump chain, bit from_idle, string label, ref i
       end
     end
     attempt++;
-    delay += (delay < 128) ? 1 : delay / 16;
+    delay += (delay < 256) ? 1 : delay / 16;
     if (delay > 40000) tb_fail($sformatf("%s: no return reached DRAIN", label));
   end
 endtask
@@ -701,6 +702,8 @@ task automatic test_repeat_freeze_return();
   model_dump second;
   int hits[4];
 
+  // every abort can add the same few errors, and all of them are shown
+  error_limit = 2000;
   small_chain_start(400, 12, first, entries, 1);
   power_return();
   foreach (hits[index]) hits[index] = 0;
@@ -721,6 +724,8 @@ task automatic test_repeat_idle_return();
   model_dump second;
   int hits[4];
 
+  // every abort can add the same few errors, and all of them are shown
+  error_limit = 2000;
   small_chain_start(410, 12, first, entries, 1);
   power_return();
   release_block();

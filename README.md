@@ -132,10 +132,10 @@ uses as it is.
 | `make power-cut` reports FAIL for one trial | in trial 1642 (seed 42, a repeat dump cut while its tag page was in transfer) the flash channel model reported `tlast` on beat 0 of a program. The trial sets the tear request and the reset at one edge, but the channel model can see the tear before the reset and take the page's last beat as the start of a new page. From the trial log and the test code this reads as a race in the testbench rather than a design fault, but no rerun has confirmed it and it is not fixed yet. The other 1,999 resumes agreed with the model |
 | Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Synthesis of the current RTL | `make synth` has not been rerun since the repeat-dump chains, the tag pages and the two-decoder resume were built. The pass-2 read pick in `psb_resume_fetch` (channel compares over eight slots, then a priority pick) and its verdict-to-page-table path are new and untimed |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | Resume pass 2 assumes fq's decoder rotation | the pass-2 page reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, with no assertion that the count matches fq's own pointer. A new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% |
-| Power return during a repeat dump's freeze sweep | the `DUMP_` count registers can show the empty new dump rather than the chain after that abort, while the specification says they show the whole chain. Seen in the RTL of the sequencer and checkpoint units, no test checks it |
+| Power return during a repeat dump's freeze (`top-repeat_freeze_return` and `top-repeat_idle_return`, both in `KNOWN_FAIL`) | A return that aborts a repeat dump in QUIESCE after the quiesce acknowledgment leaves `DUMP_PERSISTED` and `DUMP_SKIPPED` at 0, `DUMP_PAGES` at the new dump's first sequence number and `DUMP_LINKS` at its two links, while the specification says these registers show the chain as sealed. The tests saw this after all 72 such returns from SEALED and 75 of 77 from IDLE. Returns in SHED and before the acknowledgment (27 and 31 from IDLE) left the registers right. Both sweeps then stop at the next return, 72 and 135 cycles after the fault, on the sequencer's own assertion `a_walk_in_drain` (drain walk outside DRAIN), so the repeat dump that should follow the aborts is not checked in these runs |
+| `DUMP_GENERATION` after an aborted repeat dump | The register holds the generation of the last dump started, and an aborted repeat dump's generation is not used, so the specification does not say whether it reads G or G + 1 after the abort. The return tests accept both. The RTL shows G after an abort in SHED or early in QUIESCE and G + 1 after one in the freeze |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
