@@ -135,7 +135,8 @@ Offset   Name                      Access Reset      Contents
 0x064    ``RESUME_GENERATION``     RO     0x00000000 [31:0] chosen generation
 0x068    ``RESUME_PAGES``          RO     0x00000000 [12:0] N + 1 of the chosen generation
 0x06C    ``DUMP_GENERATION``       RO     0x00000000 [31:0] generation of the last dump
-                                                     started, repeat dumps included
+                                                     that entered DRAIN, repeat dumps
+                                                     included
 0x070    ``DUMP_LINKS``            RO     0x00000000 [2:0] links of the last dump's chain,
                                                      [28:16] its first sequence number
 0x074    ``RESUME_NEWEST``         RO     0x00000000 [31:0] newest accepted generation
