@@ -381,9 +381,10 @@ A qualified power return in FENCE, SHED or QUIESCE aborts the sequence, up
 to the last cycle before the mode enters DRAIN (the freeze included). Shed
 and quiesce requests drop, admission reopens and the mode returns to ARMED.
 The ``DUMP_`` registers (``DUMP_GENERATION`` and ``DUMP_LINKS`` included)
-change only when the mode enters DRAIN, so after an abort they read as they
-did before the fault. After an aborted repeat dump they still show the
-chain.
+keep their values from the fault until the mode enters DRAIN, so after an
+abort they read as they did before the fault, and after an aborted repeat
+dump they still show the chain.
+
 From DRAIN onward a return is only logged, and the dump is always sealed
 (commit-once). ``o_shed_req`` and ``o_quiesce_req`` stay high until RELEASE.
 Requests and acknowledgments are levels: a domain may drop its acknowledgment
