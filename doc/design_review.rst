@@ -7,7 +7,9 @@ errors and resets in mid-operation, and its budgets recomputed. A second pass
 over the plan added five more cases, and the repeat-dump chain and the tag
 pages were checked the same way before their RTL, which added cases 20 to
 26. The rule for the lanes' turns on the DRAM read channel was checked after
-its RTL, against the specification alone, and added cases 27 to 31. Every case that held is listed below
+its RTL, against the specification alone, and added cases 27 to 31. The
+rule for the ``DUMP_`` registers after an abort was checked the same way and
+added cases 32 to 35. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -333,5 +335,57 @@ Lane turns on the DRAM read channel
      - low
      - Beats with no read outstanding for their RID are dropped, poison
        nothing and log no ``DRAM_ERROR``.
+     - none yet
+     - pending
+
+Registers after an abort
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 32
+     - A return in the freeze of a repeat dump aborts it, but the ``DUMP_``
+       registers already show the empty new dump and ``DUMP_GENERATION``
+       reads G + 1, so firmware loses sight of the chain.
+     - medium
+     - Every ``DUMP_`` register changes only while a dump is in DRAIN,
+       JOURNAL or SEAL, and ``DUMP_GENERATION`` is the last dump that entered
+       DRAIN.
+     - top ``repeat_freeze_return``, ``repeat_idle_return``
+     - open
+   * - 33
+     - The abort paragraph sends every abort to ARMED with admission open,
+       while a repeat dump returns to SEALED or IDLE with admission closed.
+     - medium
+     - A first dump returns to ARMED and a repeat dump to the mode it
+       started from. The mode table lists both.
+     - top ``repeat_freeze_return``, ``repeat_idle_return``
+     - open
+   * - 34
+     - After an aborted repeat dump from IDLE, a second fault reads the
+       aborted dump as the last one, which has no seal and so is not
+       incomplete, and starts nothing. The skipped entries are never retried.
+     - medium
+     - A dump aborted before DRAIN or refused does not count as a dump. The
+       chain, the repeat trigger, ``STATUS.INCOMPLETE`` and ``SEAL_FAILED``
+       keep describing the last dump that entered DRAIN.
+     - top ``repeat_idle_return`` (a repeat dump after the aborts)
+     - open
+   * - 35
+     - A return qualified in the freeze cycle meets a room refusal or a
+       journal truncation decided in the same cycle, and the events logged
+       are not defined. A chain-ending configuration write meets a fault in
+       IDLE in one cycle.
+     - low
+     - The abort wins, and the logging of the events decided in that cycle
+       is free. For the write the order is free and the write is accepted.
      - none yet
      - pending

@@ -323,9 +323,12 @@ Modes
 =========== =========================================== ==========
 Mode        Entered by                                  Admission
 =========== =========================================== ==========
-IDLE        reset, RELEASE, end of RESUME               closed
+IDLE        reset, RELEASE, end of RESUME, power        closed
+            return before DRAIN of a repeat dump
+            started in IDLE
 RESUME      RESUME command in IDLE                      closed
-ARMED       ARM command in IDLE                         open
+ARMED       ARM command in IDLE, power return before    open
+            DRAIN of a first dump
 FENCE       qualified fault in ARMED                    closed
 SHED        fence closed, or a fault that starts a      closed
             repeat dump
@@ -333,7 +336,9 @@ QUIESCE     shed acknowledged or shed budget expired    closed
 DRAIN       quiesce done and lists frozen               closed
 JOURNAL     every class walked                          closed
 SEAL        journal, bitmap and tag pages issued        closed
-SEALED      seal page completed or could not be placed  closed
+SEALED      seal page completed or could not be placed, closed
+            power return before DRAIN of a repeat dump
+            started in SEALED
 =========== =========================================== ==========
 
 Commands
@@ -378,12 +383,20 @@ freezes the same way except that it keeps the inherited entry codes and
 numbers its pages on from D (see Repeat dump).
 
 A qualified power return in FENCE, SHED or QUIESCE aborts the sequence, up
-to the last cycle before the mode enters DRAIN (the freeze included). Shed
-and quiesce requests drop, admission reopens and the mode returns to ARMED.
-The ``DUMP_`` registers (``DUMP_GENERATION`` and ``DUMP_LINKS`` included)
-keep their values from the fault until the mode enters DRAIN, so after an
-abort they read as they did before the fault, and after an aborted repeat
-dump they still show the chain.
+to the last cycle before the mode enters DRAIN (the freeze included). A
+first dump drops its shed and quiesce requests, reopens admission and
+returns to ARMED. A repeat dump returns to the mode it started from (see
+Repeat dump). If the return is qualified in the freeze cycle itself, the
+abort wins, and whether a ``REPEAT_REFUSED`` or ``JOURNAL_TRUNC`` decided in
+that cycle is logged is free.
+
+A dump aborted before DRAIN, or a repeat dump refused, does not count as a
+dump. The chain, the repeat-dump trigger, the link limit,
+``STATUS.INCOMPLETE`` and ``SEAL_FAILED`` keep describing the last dump that
+entered DRAIN, and so does every ``DUMP_`` register (``DUMP_GENERATION`` and
+``DUMP_LINKS`` included). These registers change only while a dump is in
+DRAIN, JOURNAL or SEAL, so after an abort or a refusal they read as they did
+before the fault, and after an aborted repeat dump they still show the chain.
 
 From DRAIN onward a return is only logged, and the dump is always sealed
 (commit-once). ``o_shed_req`` and ``o_quiesce_req`` stay high until RELEASE.

@@ -576,6 +576,9 @@ transfer and the rest of the block.
    * - configuration write in the cycle the mode leaves IDLE
      - the mode of the setup cycle decides, and a write accepted in that
        cycle takes effect
+   * - write that ends the chain in the cycle a fault is qualified in IDLE
+     - the write is accepted as above, and the order is free: the fault may
+       start its repeat dump or start nothing
    * - ``CMD`` write while the previous command is busy
      - refused with PSLVERR, and the pending command is not affected
    * - ``CMD`` write whose setup cycle meets the sequencer's answer
