@@ -9,15 +9,18 @@ COV_TARGET ?= 90
 COV_JOBS ?= 3
 COV_MIN_FREE_GB ?= 8
 
-# top-model-check runs the reference model on its own, without RTL
-COV_TOP_TESTS := $(filter-out top-model-check,$(TOP_TESTS))
+# This file is read before dv/top/top.mk, so the test list is expanded late
+# and the build depends on the source folders rather than on TOP_DEPS.
+# top-model-check runs the reference model on its own, without RTL.
+COV_TOP_TESTS = $(filter-out top-model-check,$(TOP_TESTS))
+COV_DEPS := $(wildcard dv/top/* dv/model/* $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt) dv/cov/cov.vlt
 COV_BINARIES := $(addprefix $(COV_TOP)/,$(addsuffix /obj/Vtb_psb_top,small large))
 
 .PHONY: coverage
 
 # A coverage build of the top takes about 3.2 GB, so we wait for free memory
 # and build small before large, never both at once.
-$(COV_BINARIES): $(COV_TOP)/%/obj/Vtb_psb_top: $(TOP_DEPS) dv/cov/cov.vlt
+$(COV_BINARIES): $(COV_TOP)/%/obj/Vtb_psb_top: $(COV_DEPS)
 	@mkdir -p $(@D)
 	@while [ $$(free -g | awk '/^Mem:/ {print $$7}') -lt $(COV_MIN_FREE_GB) ]; do \
 		echo "coverage: waiting for $(COV_MIN_FREE_GB) GB of free memory"; sleep 60; done
@@ -36,6 +39,7 @@ $(COV_TOP)/%/Vtb_psb_top: $(COV_TOP)/%/obj/Vtb_psb_top dv/cov/cov_run.sh
 # Every test runs even after a failure, so the figures are printed either way
 coverage: $(COV_TOP)/small/Vtb_psb_top $(COV_TOP)/large/Vtb_psb_top
 	@start=$$(date +%s); status=0; \
+	[ -n "$(COV_TOP_TESTS)" ] || { echo "coverage: no top-level tests listed"; echo "coverage: FAIL"; exit 1; }; \
 	rm -rf $(COV_DATA) $(COV_BUILD)/annotate $(COV_MERGED); mkdir -p $(COV_DATA); \
 	PSB_COV_DATA=$(abspath $(COV_DATA)) $(MAKE) --no-print-directory -k -j $(COV_JOBS) TOP_BUILD=$(COV_TOP) \
 		-o $(COV_TOP)/small/Vtb_psb_top -o $(COV_TOP)/large/Vtb_psb_top $(COV_TOP_TESTS) \
