@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import re
 import sys
 from collections import defaultdict
 
@@ -50,9 +51,25 @@ def synthesis_off_lines(name):
     return lines
 
 
+def function_lines(name, function):
+    # Lines of one function, from its header to endfunction
+    lines = set()
+    start = None
+    header = re.compile(r"\bfunction\b.*\b" + re.escape(function) + r"\s*\(")
+    with open(name, encoding="utf-8") as source:
+        for number, row in enumerate(source, 1):
+            if start is None and header.search(row):
+                start = number
+            elif start and row.strip().startswith("endfunction"):
+                lines.update(range(start, number + 1))
+                break
+    return lines
+
+
 def read_exclusions(path):
-    # One exclusion a line: file glob, lines (a number, a range or
-    # ifndef-SYNTHESIS for those regions of the file) and a written reason
+    # One exclusion a line: file glob, lines (a number, a range,
+    # ifndef-SYNTHESIS for those regions of the file or function:<name>)
+    # and a written reason
     exclusions = []
     with open(path, encoding="utf-8") as text:
         for number, row in enumerate(text, 1):
@@ -74,6 +91,8 @@ def excluded_lines(exclusions, used, name, lines):
         if (name, spec) not in REGIONS:
             if spec == "ifndef-SYNTHESIS":
                 REGIONS[(name, spec)] = synthesis_off_lines(name)
+            elif spec.startswith("function:"):
+                REGIONS[(name, spec)] = function_lines(name, spec.split(":", 1)[1])
             else:
                 REGIONS[(name, spec)] = expand_lines(spec, 0)
         overlap = lines & REGIONS[(name, spec)]
