@@ -1,0 +1,132 @@
+Code coverage
+=============
+
+``make coverage`` measures line and branch coverage of the RTL over the
+top-level tests of ``make test``. The target is 90% of the lines and 90% of
+the branches of the ``rtl/`` files, counted over both builds together.
+
+How it is measured
+------------------
+
+We build the small and the large top-level testbenches a second time with
+Verilator's ``--coverage-line`` and ``--coverage-user`` under
+``build/cov/top``. ``dv/cov/cov.vlt`` turns coverage off for every file under
+``dv/``, so the testbench, the BFMs and the reference model carry no coverage
+points. The two builds run one after the other, and each waits until 8 GB of
+memory is free, because a coverage build of the top takes about 3.2 GB in
+Verilator.
+
+The tests are the top-level targets of ``make test`` themselves. The target
+runs them in a second make at ``-j 3`` with ``TOP_BUILD`` pointing at the
+coverage folder, so each test keeps its own seed, plusargs and PASS check.
+The binary that the tests call there is ``dv/cov/cov_run.sh``, which starts
+the coverage build with ``+verilator+coverage+file+`` set to a file of its
+own (``<build>_<test>_seed<seed>.dat``). A run that leaves no file fails its
+test. ``top-power_cut_short`` starts three simulator runs, so the suite makes
+43 runs from 41 targets.
+
+Some tests are left out. ``top-model-check`` runs the reference model
+alone and has no RTL. ``power-cut`` and ``measure-dump`` are not part of
+``make test``. The unit testbenches (bch, wcq, fq, pwr) are not measured,
+because their rules build and run inside one recipe and would have to be
+copied to add coverage.
+
+The files are merged with ``verilator_coverage --write`` into
+``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
+annotated sources to ``build/cov/annotate`` (uncovered lines are marked
+``%000000``). ``scripts/cov_summary.py`` reads the merged file and prints
+the table per file and the totals to ``build/cov/summary.txt``, and lists
+the uncovered lines and branches per file in ``build/cov/uncovered.txt``.
+
+The script counts as follows. Points of every instance and of both builds
+are added up by file, line, column and kind.
+
+* A line is a source line named by a statement block point (Verilator's
+  ``line`` points, which include ``case`` items) or by a branch point. It is
+  covered when any point that names it was hit at least once.
+* A branch is one of Verilator's ``branch`` points: the two arms of an
+  ``if`` (including an ``else`` that is not written) and of a ``?:``.
+* The SVA ``cover property`` statements are listed with their hit counts but
+  do not enter the figures.
+
+Note that Verilator 5.052 puts line points on procedural blocks only. A
+continuous ``assign`` gets points only for the arms of a ``?:`` in it, so a
+plain ``assign`` is in neither figure. The top-level wrappers and the
+packages have no point that runs in simulation and so are not in the table.
+
+The target fails when a test fails, when a run leaves no coverage file, when
+an exclusion matches no point, or when either total is below 90%. It prints
+PASS otherwise.
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/cov/exclusions.txt``, one a line, with the file,
+the lines and the reason. The script refuses an entry without a reason.
+
+============================== ====================================================
+Excluded code                  Reason
+============================== ====================================================
+``ifndef SYNTHESIS`` regions   Assertions, cover properties and the shadow state
+                               they use. None of it is synthesized, and the
+                               ``else $error`` actions run only when an assertion
+                               fails, so in a passing suite they are never hit.
+Constant functions             Called only to set a localparam, so they run at
+                               elaboration and never in simulation, and they
+                               build no logic.
+============================== ====================================================
+
+The constant functions are ``poly_degree`` and ``feedback_masks`` in
+``psb_bch_enc``, ``parity_length`` in ``psb_bchenc`` and ``psb_bchdec``,
+``low_mask`` in ``psb_bchdec_syn``, ``row_masks`` in ``psb_bchdec_gf_map``
+and ``reduction_rows`` in ``psb_bchdec_gf_mul``. The SVA cover properties
+sit inside the assertion regions but are counted on their own.
+
+Unreachable ``default`` items and the clamps of configuration values are not
+excluded. They stay in the figures as uncovered code.
+
+Result
+------
+
+One run of ``make coverage`` on the RTL of this commit:
+
+============ ============== ======== ===========
+Figure       Target         Measured Points
+============ ============== ======== ===========
+Lines        at least 90%   98.7%    3,887 of 3,938
+Branches     at least 90%   97.5%    1,270 of 1,302
+Cover props  listed only    2 of 2   hit 190 and 5,448 times
+============ ============== ======== ===========
+
+Every one of the 41 test targets passed. On a shared host the runs and the
+summary took 501 s at ``-j 3``, and 895 s in an earlier run with the same
+figures under a heavier load. The two coverage builds took about 9 minutes
+(small) and 13 minutes (large) before that, and are reused while the RTL and
+the testbench are unchanged.
+
+The uncovered code that is left shows where the top-level tests are thin:
+
+* ``psb_seq``: the DRAIN and JOURNAL phase budgets never expire, so the
+  timeout events and the ``CK_JOURNAL_CUT`` command are never raised, and
+  ``psb_ckpt_journal`` never sees the cut (line 168).
+* ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
+  entry naming a channel or die the build lacks, a trailer with a bad header,
+  a wait for the list grant, and the clamps of ``SCAN_COUNT`` above 256 and of
+  ``PAGES_PER_BLOCK``.
+* ``psb_resume_check``: the chain link checks that reject a bad link count
+  or a bad link (lines 347 and 350), and the two early returns of the beat
+  mask function (lines 109 and 110).
+* ``psb_resume_newest``: a seal page that is the first page seen of a newer
+  generation (lines 81 to 83).
+* ``psb_fq_pool`` and ``psb_fq_die``: a pool count written above the list
+  size, a read of the reserve window, a program failure on a die that is
+  already refilling or at page 0, a refill fetch that is not accepted at once, and
+  the free page figure saturating at its maximum.
+* ``psb_fq_done``: ``C_SEND`` (its ``default`` item) never waits for the
+  previous completion to leave.
+* ``psb_regs_cfg``, ``psb_regs_log`` and ``psb_resume_result``: the
+  saturating arm of their helper functions.
+* ``psb_wcq``: the age order of the insert and flush buffers when both hold
+  a request (lines 291 to 296), and a ``default`` item of the state write.
+* ``psb_seq`` and ``psb_resume_scan``: ``default`` items of their step and
+  phase ``case`` statements.

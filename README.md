@@ -72,12 +72,13 @@ make model     # Murphi models (outside CI)
 make formal    # SymbiYosys proofs at small sizes (outside CI)
 make mutants   # mutation rows of the units listed in MUTANT_UNITS
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
+make coverage  # line and branch coverage of the RTL over the top-level tests (outside CI)
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
 (`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
-formal`, `make synth` and `make mutants-all` run outside it because of their
-run time.
+formal`, `make synth`, `make coverage` and `make mutants-all` run outside it
+because of their run time.
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
@@ -117,6 +118,7 @@ fixed seeds that target uses.
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
+| Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 98.7% (3,887 of 3,938), branches 97.5% (1,270 of 1,302), both SVA cover properties hit, 43 runs of 41 test targets all passing | `make coverage` (outside CI) |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -134,8 +136,9 @@ uses as it is.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
 | Synthesis of the current RTL | `make synth` has not been rerun since the repeat-dump chains, the tag pages and the two-decoder resume were built. The pass-2 read pick in `psb_resume_fetch` (channel compares over eight slots, then a priority pick) and its verdict-to-page-table path are new and untimed |
-| Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
+| Layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | Resume pass 2 assumes fq's decoder rotation | the pass-2 page reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, with no assertion that the count matches fq's own pointer. A new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% |
 | Power return during a repeat dump's freeze sweep | the `DUMP_` count registers can show the empty new dump rather than the chain after that abort, while the specification says they show the whole chain. Seen in the RTL of the sequencer and checkpoint units, no test checks it |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
+| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
