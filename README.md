@@ -69,15 +69,16 @@ make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys elaboration checks on both builds
 make test      # unit and top-level tests
 make model     # Murphi models (outside CI)
-make formal    # SymbiYosys proofs at small sizes (outside CI)
+make coverage  # line and branch coverage of the RTL over the top-level tests
+make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
-make coverage  # line and branch coverage of the RTL over the top-level tests (outside CI)
 ```
 
-CI (`.ci/run`) runs `lint`, `elab`, `test` and `mutants`. The full-size dump
-(`measure-dump`), the power-cut trials (`power-cut`), `make model`, `make
-formal` and `make synth` run outside it because of their run time.
+CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
+`mutants`. The full-size dump (`measure-dump`), the power-cut trials
+(`power-cut`), `make model` and `make synth` run outside it because of their
+run time.
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
@@ -118,7 +119,7 @@ fixed seeds that target uses.
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +466.1 ps, from `i_paddr[0]` to `u_regs.u_log` `dropped_r[9]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
-| Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 98.7% (3,887 of 3,938), branches 97.5% (1,270 of 1,302), both SVA cover properties hit, 43 runs of 41 test targets all passing | `make coverage` (outside CI) |
+| Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 98.7% (3,887 of 3,938), branches 97.5% (1,270 of 1,302), both SVA cover properties hit, 43 runs of 41 test targets all passing, in one run before the last tests were added | `make coverage` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -134,7 +135,7 @@ uses as it is.
 | `make power-cut` reports FAIL for one trial | in trial 1642 (seed 42, a repeat dump cut while its tag page was in transfer) the flash channel model reported `tlast` on beat 0 of a program. The trial sets the tear request and the reset at one edge, but the channel model can see the tear before the reset and take the page's last beat as the start of a new page. From the trial log and the test code this reads as a race in the testbench rather than a design fault, but no rerun has confirmed it and it is not fixed yet. The other 1,999 resumes agreed with the model |
 | Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
+| Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
 | Power return during a repeat dump's freeze (`top-repeat_freeze_return` and `top-repeat_idle_return`, both in `KNOWN_FAIL`) | A return that aborts a repeat dump in QUIESCE after the quiesce acknowledgment leaves `DUMP_PERSISTED` and `DUMP_SKIPPED` at 0, `DUMP_PAGES` at the new dump's first sequence number and `DUMP_LINKS` at its two links, while the specification says these registers show the chain as sealed. The tests saw this after all 72 such returns from SEALED and 75 of 77 from IDLE. Returns in SHED and before the acknowledgment (27 and 31 from IDLE) left the registers right. Both sweeps then stop at the next return, 72 and 135 cycles after the fault, on the sequencer's own assertion `a_walk_in_drain` (drain walk outside DRAIN), so the repeat dump that should follow the aborts is not checked in these runs |
 | `DUMP_GENERATION` after an aborted repeat dump | The register holds the generation of the last dump started, and an aborted repeat dump's generation is not used, so the specification does not say whether it reads G or G + 1 after the abort. The return tests accept both. The RTL shows G after an abort in SHED or early in QUIESCE and G + 1 after one in the freeze |
