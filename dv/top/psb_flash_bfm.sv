@@ -258,11 +258,18 @@ module psb_flash_bfm
   end
 
   always @(posedge i_clk) begin
-    if (tear_request && !tear_done[CHAN]) begin
+    bit torn;
+
+    // The tests raise the tear at the edge that drives reset, so this block
+    // can see it while i_rst_n is still high. We treat the tear as a reset
+    // of its own and take no input at that edge, because a beat taken after
+    // the drop would start a new page.
+    torn = tear_request && !tear_done[CHAN];
+    if (torn) begin
       drop_state(1);
       tear_done[CHAN] = 1;
     end
-    if (!i_rst_n) begin
+    if (torn || !i_rst_n) begin
       drop_state(0);
       o_cmd_ready <= 0;
       o_sts_valid <= 0;
