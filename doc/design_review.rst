@@ -121,10 +121,9 @@ First review
      - The trials run on dumps of a few pages with a short program time and
        a preloaded previous generation, across the cores. The full-size dump
        runs once at the target settings.
-     - ``power-cut`` (2,000 trials, outside ``make test``, 1,999 agree and
-       one trial ends on a flash model error) and its 50-trial subset
-       ``power_cut_short`` in ``make test``
-     - partly
+     - ``power-cut`` (2,000 trials, outside ``make test``, all 2,000 agree)
+       and its 50-trial subset ``power_cut_short`` in ``make test``
+     - passes
    * - 12
      - A 2-bit-wide status RAM stretches the seal transfer to about 11,000
        cycles.

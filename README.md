@@ -113,7 +113,7 @@ fixed seeds that target uses.
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
-| Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after an incomplete dump, cut at a random cycle from the line drop to past the seal | resume agrees with the model at 1,990 of 2,000 points | 1,999 of 2,000 agreed (3,175 s in three simulator runs, on the RTL of this README). Of the trials, 667 were repeat dumps (338 from SEALED, 329 from IDLE), 302 had an energy cut and 441 a poisoned entry. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (227, 76, 88, 376, 230), in programs of those pages (54, 23, 20, 68, 43), with a retarget pending (101), between seal copies (54), before the first page (20), between pages (6), after the seal (215) and after a seal that failed (17). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (81, 50, 56, 195, 114), in programs (12, 5, 12, 41, 27), with a retarget pending (42), between seal copies (25), before the first page (8), after the seal (118) and after a seal that failed (2). The one miss (trial 1642, seed 42) is a flash model error, see the known issues, so the target reports FAIL although the agreement figure is met. `top-power_cut_short` agrees at 50 of 50 | `power-cut` (outside `make test`), and 50 of the trials on fixed seeds in `top-power_cut_short` |
+| Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after an incomplete dump, cut at a random cycle from the line drop to past the seal | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (2,304 s in three simulator runs, on the RTL of this README). Of the trials, 667 were repeat dumps (334 from SEALED, 333 from IDLE), 296 had an energy cut and 469 a poisoned entry. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (216, 88, 85, 398, 248), in programs of those pages (43, 19, 15, 88, 30), with a retarget pending (107), between seal copies (54), before the first page (21), between pages (2), after the seal (180) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (95, 54, 39, 209, 122), in programs (18, 5, 14, 42, 20), with a retarget pending (40), between seal copies (24), before the first page (14), between pages (1), after the seal (84) and after a seal that failed (5). In one trial (393, seed 40) the cut came after 2,131 of a page's 2,132 beats had been taken. The flash channel model takes no input at the edge where it sees the tear, so a seed gives other trials than it did in runs before that change. `top-power_cut_short` agrees at 50 of 50 | `power-cut` (outside `make test`), and 50 of the trials on fixed seeds in `top-power_cut_short` |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 367,781 cells, 115 of them macros, 145,966 µm² of which 94,565 µm² in macros, 41 minutes on one core | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +475.3 ps, from `i_paddr[14]` to `u_regs.u_log` `dropped_r[13]` | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +1,071.0 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[0]` (34 cells deep), +1,117.7 ps from a `u_fq.u_route` flop to `o_fw_tdata[14]` | `make synth` (outside CI) |
@@ -129,7 +129,6 @@ uses as it is.
 
 | Item | Reason |
 |---|---|
-| `make power-cut` reports FAIL for one trial | in trial 1642 (seed 42, a repeat dump cut while its tag page was in transfer) the flash channel model reported `tlast` on beat 0 of a program. The trial sets the tear request and the reset at one edge, but the channel model can see the tear before the reset and take the page's last beat as the start of a new page. From the trial log and the test code this reads as a race in the testbench rather than a design fault, but no rerun has confirmed it and it is not fixed yet. The other 1,999 resumes agreed with the model |
 | Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Interrupts of events 6 to 9, 11, 13 to 15, 20 and 24 to 27 | `top-log_irq` does not provoke these events yet, so their enables are checked only through the IRQ_ENABLE mask |
