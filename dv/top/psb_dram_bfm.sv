@@ -38,6 +38,25 @@ module psb_dram_bfm
   int current_id;
   int presented_id;
 
+  // Test hooks: an ARREADY stall and a record of the accepted addresses
+  typedef struct {
+    int              id;
+    bit [39:0]       addr;
+    longint unsigned cycle;
+  } ar_record_t;
+
+  bit ar_record_on;
+  ar_record_t ar_records[$];
+  int ar_hold_request;
+  longint unsigned ar_hold_first = 1;
+  longint unsigned ar_hold_last = 0;
+
+  // ARREADY is low at the AR edges of cycles ar_hold_first to ar_hold_last
+  task automatic hold_ar(int cycles);
+    ar_hold_request = cycles;
+    while (ar_hold_request != 0 || cycle <= ar_hold_last) @(posedge i_clk);
+  endtask
+
   function automatic logic [DATA_W-1:0] beat_data(bit [39:0] addr);
     logic [DATA_W-1:0] data;
     for (int word = 0; word < BYTES / 8; word++) begin
@@ -73,6 +92,7 @@ module psb_dram_bfm
       outstanding  = 0;
       current_id   = -1;
       presented_id = -1;
+      ar_hold_last = 0;
       o_arready <= 0;
       o_rvalid  <= 0;
       o_rlast   <= 0;
@@ -105,12 +125,19 @@ module psb_dram_bfm
                    ));
         bursts[i_arid].push_back(
             '{i_araddr, longint'(cycle) + $urandom_range(dram_latency_max, dram_latency_min), 0});
+        if (ar_record_on) ar_records.push_back('{int'(i_arid), i_araddr, cycle});
         outstanding++;
         if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
         if (outstanding > MAX_READS) tb_error($sformatf("%0d reads outstanding", outstanding));
       end
 
-      o_arready <= urand_pct() >= dram_ar_idle_pct;
+      if (ar_hold_request > 0) begin
+        ar_hold_first   = cycle + 1;
+        ar_hold_last    = cycle + longint'(ar_hold_request);
+        ar_hold_request = 0;
+      end
+      if (cycle + 1 >= ar_hold_first && cycle + 1 <= ar_hold_last) o_arready <= 0;
+      else o_arready <= urand_pct() >= dram_ar_idle_pct;
       if (o_rvalid && !i_rready) begin
         // hold the beat
       end else begin

@@ -534,3 +534,198 @@ task automatic test_large_reset_dump();
   restart_for_resume(scan);
   large_resume(scan, 1, 0);
 endtask
+
+// Lane turns on the AR channel
+
+// A lane's encoder takes about 1,100 cycles to empty 8 KiB under the flash
+// backpressure, after the reads still out (up to 400 cycles of latency)
+// have returned, so 6,000 cycles leave a wide margin.
+localparam int TURN_STALLS = 3;
+localparam int TURN_STALL_CYCLES = 6000;
+localparam int TURN_QUIET_CYCLES = 1000;
+localparam int TURN_LANE_BURSTS = 8;
+localparam int TURN_SHOWN = 16;
+
+// Last program beat on any channel
+longint unsigned last_program_beat;
+
+always @(posedge clk) if (rst_n && (fw_tvalid & fw_tready) != 0) last_program_beat = cycle;
+
+// Data page that each lane is reading, followed from the recorded AR
+// addresses. A lane's page is -1 before its first data read and once it
+// reads outside the cache.
+int turn_page_of[int];
+int turn_bursts_of[int];
+int turn_next;
+int turn_page[MAX_LANES];
+int turn_issued[MAX_LANES];
+int turn_furthest;
+
+function automatic void turn_plan(model_dump plan);
+  turn_page_of.delete();
+  turn_bursts_of.delete();
+  foreach (plan.pages[seq]) begin
+    if (plan.pages[seq].ptype != PT_DATA) continue;
+    turn_bursts_of[seq] = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!plan.pages[seq].slot_valid[slot]) continue;
+      turn_page_of[plan.pages[seq].entry[slot]] = seq;
+      turn_bursts_of[seq] += SLOT_BYTES / BURST_BYTES;
+    end
+  end
+  turn_next = 0;
+  turn_furthest = -1;
+  for (int lane = 0; lane < MAX_LANES; lane++) begin
+    turn_page[lane]   = -1;
+    turn_issued[lane] = 0;
+  end
+endfunction
+
+// Take in the recorded reads accepted up to cycle last
+function automatic void turn_follow(longint unsigned last);
+  while (turn_next < u_dram.ar_records.size() && u_dram.ar_records[turn_next].cycle <= last) begin
+    int lane;
+    int seq;
+    int entry;
+    bit [39:0] addr;
+    lane  = u_dram.ar_records[turn_next].id;
+    addr  = u_dram.ar_records[turn_next].addr;
+    entry = -1;
+    if (addr >= cfg.cache_base && addr < cfg.cache_base + 40'(ENTRIES) * SLOT_BYTES)
+      entry = int'((addr - cfg.cache_base) / SLOT_BYTES);
+    seq = turn_page_of.exists(entry) ? turn_page_of[entry] : -1;
+    if (seq != turn_page[lane]) turn_issued[lane] = 0;
+    turn_page[lane] = seq;
+    turn_issued[lane]++;
+    if (seq > turn_furthest) turn_furthest = seq;
+    turn_next++;
+  end
+endfunction
+
+// Bursts the lane has still to ask for in its data page, -1 when unknown
+function automatic int turn_left(int lane);
+  if (turn_page[lane] < 0) return -1;
+  return turn_bursts_of[turn_page[lane]] - turn_issued[lane];
+endfunction
+
+// ARREADY stall once the reads pass data page target, then the turns after
+// it. The stall starts only while each lane is part-way through a data page
+// with 4 or more bursts left (one more read can slip in before ARREADY
+// drops). No read is taken during the stall, so both lanes still have a page
+// in progress with bursts left when their buffers have drained, and both
+// ask until a lane has read the rest of its page or filled its buffer.
+task automatic turn_stall(int number, int target, output bit stalled);
+  longint unsigned start;
+  int left[MAX_LANES];
+  int expected;
+  int ids[$];
+  int turns;
+  string seen;
+
+  stalled = 0;
+  start   = cycle;
+  forever begin
+    @(negedge clk);
+    turn_follow(cycle);
+    if (turn_furthest >= target && turn_left(0) >= 4 && turn_left(1) >= 4) break;
+    if (turn_furthest > target + 12 || irq || cycle - start > 500000) begin
+      tb_error($sformatf(
+               "stall %0d: both lanes never had 4 bursts left in a data page between data pages %0d and %0d",
+               number,
+               target,
+               turn_furthest
+               ));
+      return;
+    end
+  end
+
+  u_dram.hold_ar(TURN_STALL_CYCLES);
+  stalled = 1;
+  turn_follow(u_dram.ar_hold_first - 1);
+  for (int lane = 0; lane < MAX_LANES; lane++) left[lane] = turn_left(lane);
+  $display(
+      "[%0d] stall %0d (from data page %0d on): ARREADY low in cycles %0d to %0d, lane 0 with %0d bursts left of data page %0d, lane 1 with %0d of page %0d",
+      cycle, number, target, u_dram.ar_hold_first, u_dram.ar_hold_last, left[0], turn_page[0],
+      left[1], turn_page[1]);
+  if (u_dram.outstanding != 0)
+    tb_error($sformatf(
+             "stall %0d: %0d reads still outstanding when ARREADY rose", number, u_dram.outstanding
+             ));
+  if (last_program_beat + TURN_QUIET_CYCLES > u_dram.ar_hold_last)
+    tb_error($sformatf(
+             "stall %0d: program beats until cycle %0d, so the lane buffers may not have drained",
+             number,
+             last_program_beat
+             ));
+  if (left[0] < 3 || left[1] < 3)
+    tb_error($sformatf("stall %0d: a lane has fewer than 3 bursts left of its data page", number));
+
+  // the reads after the stall
+  while (u_dram.ar_records.size() - turn_next < TURN_SHOWN && cycle < u_dram.ar_hold_last + 20000)
+    @(posedge clk);
+  for (int index = turn_next; index < u_dram.ar_records.size() && ids.size() < TURN_SHOWN; index++)
+    ids.push_back(u_dram.ar_records[index].id);
+  seen = "";
+  foreach (ids[index]) seen = {seen, $sformatf(" %0d", ids[index])};
+  expected = 2 * ((left[0] < left[1]) ? left[0] : left[1]);
+  if (expected > 2 * TURN_LANE_BURSTS) expected = 2 * TURN_LANE_BURSTS;
+  turns = 1;
+  while (turns < ids.size() && ids[turns] != ids[turns-1]) turns++;
+  $display("[%0d] stall %0d: ARIDs after the stall:%s (the first %0d must alternate)", cycle,
+           number, seen, expected);
+  if (ids.size() < expected || turns < expected)
+    tb_error($sformatf(
+             "stall %0d: expected the first %0d reads after the stall to alternate between lanes 0 and 1, saw ARIDs%s",
+             number,
+             expected,
+             seen
+             ));
+endtask
+
+// A large dump with ARREADY held low at three points in its data pages,
+// with the dump, seal and entry status checked against the model
+task automatic test_large_read_turns();
+  int used[$];
+  int more[$];
+  model_entry_t entries[$];
+  model_dump plan;
+  model_dump dump;
+  longint unsigned cycles;
+  int stalls;
+
+  large_setup(5);
+  start_armed();
+  write_entries(200, -1, used);
+  u_host.wait_idle();
+  flush_some(used, 40, 25, 6);
+  write_entries(200, -1, more);
+  u_host.wait_idle();
+  check_class_counts();
+  u_host.listed(entries);
+  plan = psb_model::predict_dump(cfg, entries, dram_errors);
+  turn_plan(plan);
+  $display("[%0d] %0d entries, the model gives %0d data pages", cycle, entries.size(),
+           turn_bursts_of.num());
+  if (turn_bursts_of.num() < 64)
+    tb_fail($sformatf("the model gives %0d data pages, 64 needed", turn_bursts_of.num()));
+
+  // stalls at 1/8, 3/8 and 5/8 of the 94 or so data pages, with dozens of
+  // data pages still to come after each
+  u_dram.ar_records.delete();
+  u_dram.ar_record_on = 1;
+  stalls = 0;
+  fork
+    fault_until_sealed(4000000, cycles);
+    for (int number = 1; number <= TURN_STALLS; number++) begin
+      bit stalled;
+      turn_stall(number, (2 * number - 1) * turn_bursts_of.num() / 8, stalled);
+      stalls += int'(stalled);
+    end
+  join
+  u_dram.ar_record_on = 0;
+  $display("[%0d] %0d entries sealed %0d cycles after the line dropped, %0d stalls", cycle,
+           entries.size(), cycles, stalls);
+  if (stalls != TURN_STALLS)
+    tb_error($sformatf("%0d of the %0d stalls were made", stalls, TURN_STALLS));
+  check_against_model(entries, dump);
+endtask

@@ -637,6 +637,7 @@ module tb_psb_top;
       "large_energy_cut",
       "large_dram_errors",
       "large_reset_dump",
+      "large_read_turns",
       "health",
       "health_fault",
       "health_reset",
@@ -712,6 +713,7 @@ module tb_psb_top;
   `PSB_TEST(large_energy_cut)
   `PSB_TEST(large_dram_errors)
   `PSB_TEST(large_reset_dump)
+  `PSB_TEST(large_read_turns)
   `PSB_TEST(health)
   `PSB_TEST(health_fault)
   `PSB_TEST(health_reset)

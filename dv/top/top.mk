@@ -26,7 +26,8 @@ TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump re
 	resume_stop resume_unplaced
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
 TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages repeat_chain repeat_recharged
-TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump
+TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump \
+	large_read_turns
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
@@ -121,6 +122,9 @@ top-large_dram_errors: $(TOP_BUILD)/large/Vtb_psb_top
 
 top-large_reset_dump: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_reset_dump,large,55,+timeout=4000000)
+
+top-large_read_turns: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_read_turns,large,56,+timeout=6000000)
 
 top-resume_basic: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,resume_basic,small,22,+timeout=2000000)
