@@ -26,6 +26,7 @@ module psb_dram_bfm
 
   localparam int BYTES = DATA_W / 8;
   localparam int BEATS = BURST_BYTES / BYTES;
+  localparam int LANE_READS = 8;
 
   typedef struct {
     bit [39:0] addr;
@@ -129,6 +130,8 @@ module psb_dram_bfm
         outstanding++;
         if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
         if (outstanding > MAX_READS) tb_error($sformatf("%0d reads outstanding", outstanding));
+        if (bursts[i_arid].size() > LANE_READS)
+          tb_error($sformatf("%0d reads outstanding on lane %0d", bursts[i_arid].size(), i_arid));
       end
 
       if (ar_hold_request > 0) begin
