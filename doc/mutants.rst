@@ -174,7 +174,8 @@ The last full run was ``make mutants MUTANT_JOBS=3 MUTANT_TIMEOUT=1200`` on
 the current RTL, on a machine shared with other builds. It took 29 minutes:
 21 for the builds and the runs with no row selected, 8 for the rows. Every
 row was killed except m12, which survived ``top-dram_error``, with m03
-equivalent and m28 and m33 waived.
+equivalent and m28 and m33 waived. Row m12 was then given its own test, as
+below.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -184,44 +185,49 @@ just served. With one lane the turn is always 0, so the small build cannot
 see it, and in ``top-large_dump`` and ``top-large_dram_errors`` a lane that
 keeps the turn stops asking once its buffer is full, so the other lane is
 still served. The interface specification now says how the lanes take turns
-on the read channel, so a large-build test can check the order.
+on the read channel, and ``top-large_read_turns`` holds ARREADY low at three
+points of a large dump until both lanes' buffers are empty and checks that
+the reads after each stall alternate. On the m12 copy (built by hand with the
+one line changed) the reads after the stalls went 0 0 0 0 0 0 0 0 1 1 ...,
+and the test failed on all three stalls. It passed on the design, with 16
+alternating reads after each stall, so it is m12's test now.
 
 In the table, ``Line`` is where the script finds the line today.
 
-===== ======= ======================== ===== ======== ================== ===================
-Row   Unit    File                     Line  Kind     Test               Result
-===== ======= ======================== ===== ======== ================== ===================
-m01   wcq     psb_wcq.sv               206   control  test-wcq           killed
-m02   resume  psb_resume_scan.sv       373   data     top-resume_damage  killed
-m03   resume  psb_resume_scan.sv       500   data     top-resume_damage  equivalent (eqy)
-m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump     killed
-m05   fence   psb_fence.sv             171   data     top-fence_cases    killed
-m07   fq      psb_fq_die.sv            91    data     top-one_channel    killed
-m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes    killed
-m09   fq      psb_fq_read.sv           186   control  top-resume_damage  killed
-m10   fq      psb_fq_pool.sv           187   data     top-all_classes    killed
-m11   fq      psb_fq_read.sv           120   data     top-all_classes    killed
-m12   rdma    psb_rdma.sv              432   data     top-dram_error     survived
-m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases     killed
-m14   resume  psb_resume_table.sv      320   data     top-resume_damage  killed
-m15   rdma    psb_rdma.sv              220   control  top-dram_error     killed
-m16   fq      psb_fq.sv                336   control  top-all_classes    killed
-m18   rdma    psb_rdma.sv              412   data     top-dram_error     killed
-m19   resume  psb_resume_table.sv      135   control  top-resume_damage  killed
-m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes    killed
-m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec        killed
-m22   wcq     psb_wcq.sv               265   data     test-wcq           killed
-m23   seq     psb_seq.sv               252   control  top-resume_stop    killed
-m24   fq      psb_fq_place.sv          320   control  top-all_classes    killed
-m25   bchenc  psb_bchenc.sv            304   control  test-bchenc        killed
-m26   regs    psb_regs.sv              477   control  top-smoke_dump     killed
-m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes    waived
-m29   regs    psb_regs_event.sv        89    control  top-smoke_dump     killed
-m30   resume  psb_resume_scan.sv       386   control  top-resume_damage  killed
-m31   rdma    psb_rdma.sv              471   control  top-dram_error     killed
-m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency  killed
-m33   regs    psb_regs_log.sv          164   control  top-smoke_dump     waived
-===== ======= ======================== ===== ======== ================== ===================
+===== ======= ======================== ===== ======== ==================== ===================
+Row   Unit    File                     Line  Kind     Test                 Result
+===== ======= ======================== ===== ======== ==================== ===================
+m01   wcq     psb_wcq.sv               206   control  test-wcq             killed
+m02   resume  psb_resume_scan.sv       373   data     top-resume_damage    killed
+m03   resume  psb_resume_scan.sv       500   data     top-resume_damage    equivalent (eqy)
+m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump       killed
+m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
+m07   fq      psb_fq_die.sv            91    data     top-one_channel      killed
+m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes      killed
+m09   fq      psb_fq_read.sv           186   control  top-resume_damage    killed
+m10   fq      psb_fq_pool.sv           187   data     top-all_classes      killed
+m11   fq      psb_fq_read.sv           120   data     top-all_classes      killed
+m12   rdma    psb_rdma.sv              432   data     top-large_read_turns killed
+m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed
+m14   resume  psb_resume_table.sv      320   data     top-resume_damage    killed
+m15   rdma    psb_rdma.sv              220   control  top-dram_error       killed
+m16   fq      psb_fq.sv                336   control  top-all_classes      killed
+m18   rdma    psb_rdma.sv              412   data     top-dram_error       killed
+m19   resume  psb_resume_table.sv      135   control  top-resume_damage    killed
+m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes      killed
+m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
+m22   wcq     psb_wcq.sv               265   data     test-wcq             killed
+m23   seq     psb_seq.sv               252   control  top-resume_stop      killed
+m24   fq      psb_fq_place.sv          320   control  top-all_classes      killed
+m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
+m26   regs    psb_regs.sv              477   control  top-smoke_dump       killed
+m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
+m29   regs    psb_regs_event.sv        89    control  top-smoke_dump       killed
+m30   resume  psb_resume_scan.sv       386   control  top-resume_damage    killed
+m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
+m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency    killed
+m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
+===== ======= ======================== ===== ======== ==================== ===================
 
 Row m16 keeps the status hold register set after its release, and
 ``top-all_classes`` stops on the ``a_status_not_owed`` assertion in

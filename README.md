@@ -132,7 +132,6 @@ uses as it is.
 
 | Item | Reason |
 |---|---|
-| Mutation rows outside CI, and survivor m12 | CI runs the rows of bchenc, bchdec, wcq, seq and regs (`make mutants`). Every other row has been run once on the current RTL and was killed, except m12 (the DRAM read arbiter keeps its turn), which survives `top-dram_error` (one lane on the small build) and also `top-large_dump` and `top-large_dram_errors`, because the specification leaves the order of the two lanes' DRAM reads free. m04 was killed by `top-large_dump` in a run by hand. The resume, ckpt, fq, rdma, fence and pwrmon rows stay out of CI because each adds top-level builds, and `make mutants-all` has not been run to the end in one go (`doc/mutants.rst`) |
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
