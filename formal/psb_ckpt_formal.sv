@@ -93,6 +93,7 @@ module psb_ckpt_formal
   logic       [    INDEX_W-1:0] rec_entry_r;
   logic                         rec_dump_r;
   logic                         go_r;
+  logic                         in_drain;
   logic       [    ENTRIES-1:0] given_r;
   entry_rec_t                   rec;
   logic                         cmd_ready;
@@ -124,6 +125,7 @@ module psb_ckpt_formal
   assign rec_take = i_rst_n && rec_valid_r && rec_ready;
   assign cmd_free = !cmd_valid_r || cmd_ready;
   assign start_issue = i_rst_n && step_r == STEP_IDLE && i_cmd_go && cmd_free;
+  assign in_drain = go_r && step_r == STEP_DRAIN;
 
   always_comb begin
     rec       = '0;
@@ -205,6 +207,7 @@ module psb_ckpt_formal
       .o_sealed          (o_sealed),
       .o_seal_failed     (o_seal_failed),
       .o_incomplete      (incomplete),
+      .i_drain           (in_drain),
       .o_ent_done_valid  (ent_done_valid),
       .o_ent_done_count  (ent_done_count),
       .i_rec_valid       (rec_valid_r),

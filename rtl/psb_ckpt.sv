@@ -34,6 +34,7 @@ module psb_ckpt
     output logic       o_sealed,
     output logic       o_seal_failed,
     output logic       o_incomplete,
+    input  logic       i_drain,
     output logic       o_ent_done_valid,
     output logic [2:0] o_ent_done_count,
 
@@ -124,6 +125,7 @@ module psb_ckpt
   logic [NEED_W-1:0] after_journal;
   logic [SEQ_CNT_W-1:0] seq_limit;
   logic [GEN_W-1:0] generation;
+  logic [APB_DATA_W-1:0] dump_links;
   logic [2:0] link_count;
   logic [CHAIN_LINKS-1:0][BEAT_W-1:0] links;
   logic data_end;
@@ -206,6 +208,22 @@ module psb_ckpt
   logic trunc_event_r;
   logic unplaced_event_r;
 
+  // dump results as the registers show them
+  typedef struct packed {
+    logic [ENTRY_CNT_W-1:0] persisted;
+    logic [ENTRY_CNT_W-1:0] skipped;
+    logic [ENTRY_CNT_W-1:0] poisoned;
+    logic [SEQ_CNT_W-1:0]   pages;
+    logic [GEN_W-1:0]       generation;
+    logic [APB_DATA_W-1:0]  links;
+    logic                   incomplete;
+  } shown_t;
+
+  shown_t live;
+  shown_t kept_r;
+  shown_t shown;
+  logic   kept_valid_r;
+
   // commands
   // A command waits in one register until its phase lets it act, so ready
   // never depends on the command itself.
@@ -274,7 +292,7 @@ module psb_ckpt
       .o_generation   (generation),
       .o_link_count   (link_count),
       .o_links        (links),
-      .o_dump_links   (o_dump_links),
+      .o_dump_links   (dump_links),
       .o_chain_full   (o_chain_full)
   );
 
@@ -504,12 +522,30 @@ module psb_ckpt
   assign o_journal_done = journal_done_r;
   assign o_sealed = sealed_r;
   assign o_seal_failed = seal_failed_r;
-  assign o_incomplete = incomplete_r;
-  assign o_persisted = persisted;
-  assign o_skipped = skipped;
-  assign o_poisoned = poisoned;
-  assign o_pages = next_seq;
-  assign o_dump_generation = generation;
+
+  // shown results
+  // The freeze clears the counts, renumbers the pages and takes the new
+  // generation and links before seq knows whether the dump goes on. We show
+  // the values from before the freeze until seq enters DRAIN, and keep
+  // showing them after an abort.
+  assign live = '{
+          persisted: persisted,
+          skipped: skipped,
+          poisoned: poisoned,
+          pages: next_seq,
+          generation: generation,
+          links: dump_links,
+          incomplete: incomplete_r
+      };
+  assign shown = (kept_valid_r && !i_drain) ? kept_r : live;
+
+  assign o_incomplete = shown.incomplete;
+  assign o_persisted = shown.persisted;
+  assign o_skipped = shown.skipped;
+  assign o_poisoned = shown.poisoned;
+  assign o_pages = shown.pages;
+  assign o_dump_generation = shown.generation;
+  assign o_dump_links = shown.links;
 
   // control state
   always_ff @(posedge i_clk) begin
@@ -528,6 +564,7 @@ module psb_ckpt
       seal_failed_r    <= 1'b0;
       trunc_event_r    <= 1'b0;
       unplaced_event_r <= 1'b0;
+      kept_valid_r     <= 1'b0;
     end else begin
       live_r  <= 1'b1;
       phase_r <= phase_nxt;
@@ -568,6 +605,12 @@ module psb_ckpt
         unplaced_any_r <= 1'b0;
         incomplete_r   <= 1'b0;
       end
+
+      if (commit_go) begin
+        kept_valid_r <= 1'b1;
+      end else if (i_drain) begin
+        kept_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -575,6 +618,9 @@ module psb_ckpt
   always_ff @(posedge i_clk) begin
     if (cmd_take) begin
       cmd_r <= i_cmd;
+    end
+    if (!kept_valid_r) begin
+      kept_r <= live;
     end
   end
 
@@ -609,6 +655,15 @@ module psb_ckpt
   a_data_page_in_range :
   assert property (p_data_page_in_range)
   else $error("psb_ckpt data page %0d leaves no room for the pages after it", next_seq);
+
+  // seq asks for the freeze only before DRAIN, so the kept results are
+  // taken from the dump before it
+  property p_freeze_before_drain;
+    @(posedge i_clk) disable iff (!i_rst_n) commit_go |-> !i_drain;
+  endproperty
+  a_freeze_before_drain :
+  assert property (p_freeze_before_drain)
+  else $error("psb_ckpt freeze while seq is in DRAIN");
 
   property p_command_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) cmd_pending_r && cmd_done && cmd_r != CK_START &&

@@ -400,10 +400,12 @@ module psb_seq
 
     // Abort on a power return before DRAIN, or when ckpt finds no room for a
     // repeat dump. A repeat dump goes back to where it started, and SEALED
-    // keeps its shed and quiesce requests.
+    // keeps its shed and quiesce requests. A return in the cycle that ckpt
+    // reports the freeze done still aborts, so the walk must not start then.
     if ((i_return && (mode_r inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE})) || freeze_refused) begin
       mode_nxt     = origin_r;
       step_nxt     = STEP_NONE;
+      drain_start  = 1'b0;
       ck_valid_nxt = ck_valid_r && !i_ck_cmd_ready;
       ck_cmd_nxt   = ck_cmd_r;
       if (origin_r != MODE_SEALED) begin
@@ -624,6 +626,13 @@ module psb_seq
   a_walk_in_drain :
   assert property (p_walk_in_drain)
   else $error("psb_seq walk outside DRAIN");
+
+  property p_drain_start_enters;
+    @(posedge i_clk) disable iff (!i_rst_n) drain_start |=> mode_r == MODE_DRAIN;
+  endproperty
+  a_drain_start_enters :
+  assert property (p_drain_start_enters)
+  else $error("psb_seq drain walk started without entering DRAIN");
 
   property p_unfence_armed;
     @(posedge i_clk) disable iff (!i_rst_n) o_unfence |-> mode_r == MODE_ARMED;

@@ -110,6 +110,7 @@ module psb_top
   logic        [     EVENTS-1:0]                  ckpt_events;
   logic        [     EVENTS-1:0]                  resume_events;
   mode_e                                          mode;
+  logic                                           mode_drain;
 
   // power monitor
   logic                                           pwr_fault;
@@ -273,6 +274,7 @@ module psb_top
 
   assign events = pwrmon_events | seq_events | fence_events | wcq_events | rdma_events |
       fq_events | ckpt_events | resume_events;
+  assign mode_drain = (mode == MODE_DRAIN);
 
   psb_pwrmon u_pwrmon (
       .i_clk          (i_clk),
@@ -449,6 +451,7 @@ module psb_top
       .o_sealed          (ck_sealed),
       .o_seal_failed     (ck_seal_failed),
       .o_incomplete      (ck_incomplete),
+      .i_drain           (mode_drain),
       .o_ent_done_valid  (ck_ent_done_valid),
       .o_ent_done_count  (ck_ent_done_count),
       .i_rec_valid       (rec_valid),
