@@ -542,14 +542,15 @@ function automatic bit ack_high_at(longint unsigned at);
 endfunction
 
 typedef enum int {
+  HIT_FENCE,
   HIT_SHED,
   HIT_QUIESCE,
   HIT_FREEZE,
   HIT_DRAIN
 } return_hit_e;
 
-// The chain registers after an aborted repeat dump show the chain up to
-// the last sealed dump
+// After an aborted dump the registers still show the chain up to the last
+// sealed dump
 task automatic expect_chain_registers(model_dump chain, string label);
   bit [31:0] value;
   u_apb.read(REG_DUMP_PERSISTED, value);
@@ -569,28 +570,34 @@ task automatic expect_chain_registers(model_dump chain, string label);
     tb_error($sformatf("%s: DUMP_LINKS %h, the chain gives %h", label, value,
                        chain.dump_links_word()));
 
-  // the aborted dump started but its generation is not used, so either
-  // reading is allowed here
   u_apb.read(REG_DUMP_GENERATION, value);
-  $display("%s: DUMP_GENERATION %0d", label, value);
-  if (value != chain.generation && value != chain.generation + 1)
-    tb_error($sformatf("%s: DUMP_GENERATION %0d, expected %0d or %0d", label, value,
-                       chain.generation, chain.generation + 1));
+  if (value != chain.generation)
+    tb_error($sformatf("%s: DUMP_GENERATION %0d, the chain has %0d", label, value,
+                       chain.generation));
+  expect_incomplete(chain.incomplete(), label);
 endtask
 
-function automatic void return_summary(string label, int hits[4]);
-  string names[4] = '{"SHED", "QUIESCE before the acknowledgment", "the freeze", "DRAIN or later"};
+function automatic void return_summary(string label, int hits[5]);
+  string names[5] = '{"FENCE", "SHED", "QUIESCE before the acknowledgment", "the freeze",
+                      "DRAIN or later"};
   foreach (hits[index]) $display("%s: %0d returns in %s", label, hits[index], names[index]);
 endfunction
 
 // Faults after the chain's last dump, each with the power back a little
-// later than the one before, until a return falls in DRAIN and the repeat
-// dump goes on to its seal. Returns before DRAIN abort to the start mode.
-task automatic return_sweep(model_dump chain, bit from_idle, string label, ref int hits[4]);
+// later than the one before, until a return falls in DRAIN and the dump
+// goes on to its seal. Returns before DRAIN abort to the start mode: SEALED
+// or IDLE for a repeat dump, ARMED for the first dump after an ARM.
+task automatic return_sweep(model_dump chain, mode_e origin, bit [31:0] generation, string label,
+                            ref int hits[5]);
   longint unsigned delay;
   int attempt;
   bit sealed;
   int dumps_before;
+  bit from_idle;
+  bit repeat_dump;
+
+  from_idle = (origin == MODE_IDLE);
+  repeat_dump = (origin != MODE_ARMED);
 
   read_event_count(EV_REPEAT_DUMP, dumps_before);
   delay = 0;
@@ -609,15 +616,15 @@ task automatic return_sweep(model_dump chain, bit from_idle, string label, ref i
     step = $sformatf("%s, power back %0d cycles after the fault", label, delay);
     drain_log(seen);
     fault_qualified();
-    fence_watch = 1;
+    fence_watch = repeat_dump;
     flush_watch = from_idle;
     wait_cycles(int'(delay));
     u_pmic.power_up();
     wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
     start = cycle;
-    while (top_mode == MODE_SHED || top_mode == MODE_QUIESCE) begin
+    while (top_mode inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE}) begin
       @(posedge clk);
-      if (cycle - start > 200000) tb_fail($sformatf("%s: the repeat dump stays in mode %0d", step,
+      if (cycle - start > 200000) tb_fail($sformatf("%s: the dump stays in mode %0d", step,
                                                     top_mode));
     end
     after = top_mode;
@@ -640,6 +647,7 @@ task automatic return_sweep(model_dump chain, bit from_idle, string label, ref i
     end
     pulse = reset_end_cycle + returned.stamp;
     case (returned.mode)
+      MODE_FENCE: hit = HIT_FENCE;
       MODE_SHED: hit = HIT_SHED;
       MODE_QUIESCE: hit = ack_high_at(pulse) ? HIT_FREEZE : HIT_QUIESCE;
       MODE_DRAIN, MODE_JOURNAL, MODE_SEAL: hit = HIT_DRAIN;
@@ -653,37 +661,46 @@ task automatic return_sweep(model_dump chain, bit from_idle, string label, ref i
              step, hit.name(), pulse, drain_entered, after);
 
     if (hit == HIT_DRAIN) begin
-      // from DRAIN on only logged, and the repeat dump is sealed
-      if (after == (from_idle ? MODE_IDLE : MODE_SEALED))
-        tb_error($sformatf("%s: a return in DRAIN aborted the repeat dump", step));
+      // from DRAIN on only logged, and the dump is sealed
+      if (after == origin) tb_error($sformatf("%s: a return in DRAIN aborted the dump", step));
       sealed = 1;
     end else begin
-      // the abort: back to the start mode, admission closed, nothing written
-      if (after != (from_idle ? MODE_IDLE : MODE_SEALED)) begin
+      // the abort: back to the start mode, nothing written
+      if (after != origin) begin
+        // a return in the last cycle before DRAIN still aborts
         if (drain_entered == pulse + 1)
-          $display("%s: DRAIN entered in the cycle after the return, the dump goes on", step);
+          tb_error($sformatf("%s: DRAIN entered in the cycle after the return", step));
         else tb_error($sformatf("%s: mode %0d after a return before DRAIN", step, after));
         sealed = 1;
       end else begin
         int dumps;
         wait_cycles(20);
-        u_apb.expect_read(REG_STATUS, from_idle ? MODE_IDLE : MODE_SEALED, 32'hF);
-        if (adm_ready) tb_error($sformatf("%s: admission open after the abort", step));
-        if (from_idle) begin
+        u_apb.expect_read(REG_STATUS, origin, 32'hF);
+        if (!repeat_dump) begin
+          // a first dump reopens admission and drops both requests
+          if (!adm_ready) tb_error($sformatf("%s: admission closed after the abort", step));
           if (shed_req != 0 || quiesce_req)
-            tb_error($sformatf("%s: shed %h or quiesce %0d still requested in IDLE", step,
+            tb_error($sformatf("%s: shed %h or quiesce %0d still requested in ARMED", step,
                                shed_req, quiesce_req));
-          if (!fl_ready) tb_error($sformatf("%s: flush events not taken after the abort", step));
-        end else if (shed_req != shed_mask || !quiesce_req) begin
-          tb_error($sformatf("%s: shed %h or quiesce %0d dropped in SEALED", step, shed_req,
-                             quiesce_req));
+        end else begin
+          if (adm_ready) tb_error($sformatf("%s: admission open after the abort", step));
+          if (from_idle) begin
+            if (shed_req != 0 || quiesce_req)
+              tb_error($sformatf("%s: shed %h or quiesce %0d still requested in IDLE", step,
+                                 shed_req, quiesce_req));
+            if (!fl_ready) tb_error($sformatf("%s: flush events not taken after the abort", step));
+          end else if (shed_req != shed_mask || !quiesce_req) begin
+            tb_error($sformatf("%s: shed %h or quiesce %0d dropped in SEALED", step, shed_req,
+                               quiesce_req));
+          end
         end
-        expect_no_pages(chain.generation + 1, step);
+        expect_no_pages(generation, step);
         expect_chain_registers(chain, step);
         read_event_count(EV_REPEAT_DUMP, dumps);
-        if (dumps != dumps_before + attempt + 1)
+        if (dumps != dumps_before + (repeat_dump ? attempt + 1 : 0))
           tb_error($sformatf("%s: REPEAT_DUMP counted %0d times, expected %0d", step, dumps,
-                             dumps_before + attempt + 1));
+                             dumps_before + (repeat_dump ? attempt + 1 : 0)));
+        if (!repeat_dump) reopen_checks();
       end
     end
     attempt++;
@@ -695,25 +712,45 @@ endtask
 // From SEALED, where the shed and quiesce acknowledgments are still high,
 // so the repeat dump goes through SHED at once and waits in QUIESCE for the
 // freeze only. G keeps 12 of 40 entries, and a debounce window of one
-// cycle lets a return qualify a few cycles after the line rises.
+// cycle lets a return qualify a few cycles after the line rises. After G + 1
+// the block is armed again and the first dump of the new chain gets the
+// same sweep from ARMED, with the registers still showing G + 1.
 task automatic test_repeat_freeze_return();
   model_entry_t entries[$];
   model_dump first;
   model_dump second;
-  int hits[4];
+  model_dump third;
+  int hits[5];
 
   // every abort can add the same few errors, and all of them are shown
   error_limit = 2000;
   small_chain_start(400, 12, first, entries, 1);
   power_return();
   foreach (hits[index]) hits[index] = 0;
-  return_sweep(first, 0, "from SEALED", hits);
+  return_sweep(first, MODE_SEALED, first.generation + 1, "from SEALED", hits);
   return_summary("from SEALED", hits);
   if (hits[HIT_FREEZE] == 0) tb_error("from SEALED: no return fell in the freeze");
   wait_sealed(600000, 0, "G + 1");
   second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
   check_chain_dump(second, "G + 1 after the aborts");
   expect_event_count(EV_REPEAT_REFUSED, 0, "from SEALED");
+
+  power_return();
+  release_block();
+  reopen_checks();
+  cfg.generation = 420;
+  u_apb.write(REG_GENERATION, cfg.generation);
+  pool_first_block = 200;
+  load_pool();
+  arm();
+  u_host.listed(entries);
+  foreach (hits[index]) hits[index] = 0;
+  return_sweep(second, MODE_ARMED, cfg.generation, "from ARMED", hits);
+  return_summary("from ARMED", hits);
+  if (hits[HIT_FREEZE] == 0) tb_error("from ARMED: no return fell in the freeze");
+  wait_sealed(600000, 0, "next chain");
+  third = psb_model::predict_dump(cfg, entries, dram_errors);
+  check_chain_dump(third, "first dump of the next chain after the aborts");
 endtask
 
 // From IDLE after RELEASE, where SHED and QUIESCE wait for their
@@ -722,7 +759,7 @@ task automatic test_repeat_idle_return();
   model_entry_t entries[$];
   model_dump first;
   model_dump second;
-  int hits[4];
+  int hits[5];
 
   // every abort can add the same few errors, and all of them are shown
   error_limit = 2000;
@@ -732,7 +769,7 @@ task automatic test_repeat_idle_return();
   reopen_checks();
   u_host.open = 0;
   foreach (hits[index]) hits[index] = 0;
-  return_sweep(first, 1, "from IDLE", hits);
+  return_sweep(first, MODE_IDLE, first.generation + 1, "from IDLE", hits);
   return_summary("from IDLE", hits);
   if (hits[HIT_SHED] == 0 || hits[HIT_QUIESCE] == 0 || hits[HIT_FREEZE] == 0)
     tb_error("from IDLE: the returns missed SHED, QUIESCE or the freeze");
