@@ -237,10 +237,9 @@ top-log_cases: $(TOP_BUILD)/small/Vtb_psb_top
 top-log_irq: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,log_irq,small,66,+timeout=2000000)
 
-# Interrupts of the dump, chain and resume events, and power returns before
-# a repeat dump's freeze. The two return tests fail and are listed in
-# KNOWN_FAIL.
-TOP_TESTS += top-log_irq_more
+# Interrupts of the dump, chain and resume events, and power returns up to
+# the freeze of a dump
+TOP_TESTS += top-log_irq_more top-repeat_freeze_return top-repeat_idle_return
 .PHONY: top-log_irq_more top-repeat_freeze_return top-repeat_idle_return
 
 top-log_irq_more: $(TOP_BUILD)/small/Vtb_psb_top

@@ -134,7 +134,5 @@ uses as it is.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Coverage and layout | not on main yet. `make formal` passes its eight targets (`doc/formal.rst`) but is not in CI. `make synth` runs outside CI |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
-| Power return during a repeat dump's freeze (`top-repeat_freeze_return` and `top-repeat_idle_return`, both in `KNOWN_FAIL`) | A return that aborts a repeat dump in QUIESCE after the quiesce acknowledgment leaves `DUMP_PERSISTED` and `DUMP_SKIPPED` at 0, `DUMP_PAGES` at the new dump's first sequence number and `DUMP_LINKS` at its two links, while the specification says these registers show the chain as sealed. The tests saw this after all 72 such returns from SEALED and 75 of 77 from IDLE. Returns in SHED and before the acknowledgment (27 and 31 from IDLE) left the registers right. Both sweeps then stop at the next return, 72 and 135 cycles after the fault, on the sequencer's own assertion `a_walk_in_drain` (drain walk outside DRAIN), so the repeat dump that should follow the aborts is not checked in these runs |
-| `DUMP_GENERATION` after an aborted repeat dump | The register holds the generation of the last dump started, and an aborted repeat dump's generation is not used, so the specification does not say whether it reads G or G + 1 after the abort. The return tests accept both. The RTL shows G after an abort in SHED or early in QUIESCE and G + 1 after one in the freeze |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
