@@ -303,15 +303,15 @@ Lane turns on the DRAM read channel
        with a further read. A lane that starts asking later waits for the
        following read.
      - top ``large_read_turns``
-     - pending
+     - passes
    * - 28
      - A free unit is not defined. With 8 empty units and a long DRAM
        latency a lane could issue 16 reads into its 8 KiB buffer.
      - medium
      - A unit is reserved at the read's issue and freed when the encoder
        has taken its last word, so a lane has at most 8 reads outstanding.
-     - top ``large_read_turns``
-     - pending
+     - the DRAM model checks 8 reads a lane in every top-level test
+     - passes
    * - 29
      - After a long stall the reads need not alternate. A lane whose next
        page is a tag page asks for nothing, and a lane whose channel holds
@@ -321,7 +321,7 @@ Lane turns on the DRAM read channel
        8 bursts left, ARREADY low until both buffers are empty and then
        high. Only then do 16 reads alternate.
      - top ``large_read_turns``
-     - pending
+     - passes
    * - 30
      - The first tie after reset has no previous read to turn from.
      - low
@@ -359,7 +359,7 @@ Registers after an abort
        JOURNAL or SEAL, and ``DUMP_GENERATION`` is the last dump that entered
        DRAIN.
      - top ``repeat_freeze_return``, ``repeat_idle_return``
-     - open
+     - passes
    * - 33
      - The abort paragraph sends every abort to ARMED with admission open,
        while a repeat dump returns to SEALED or IDLE with admission closed.
@@ -367,7 +367,7 @@ Registers after an abort
      - A first dump returns to ARMED and a repeat dump to the mode it
        started from. The mode table lists both.
      - top ``repeat_freeze_return``, ``repeat_idle_return``
-     - open
+     - passes
    * - 34
      - After an aborted repeat dump from IDLE, a second fault reads the
        aborted dump as the last one, which has no seal and so is not
@@ -377,7 +377,7 @@ Registers after an abort
        chain, the repeat trigger, ``STATUS.INCOMPLETE`` and ``SEAL_FAILED``
        keep describing the last dump that entered DRAIN.
      - top ``repeat_idle_return`` (a repeat dump after the aborts)
-     - open
+     - passes
    * - 35
      - A return qualified in the freeze cycle meets a room refusal or a
        journal truncation decided in the same cycle, and the events logged
