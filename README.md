@@ -108,7 +108,7 @@ fixed seeds that target uses.
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
 | Small dump, 40 entries (16 pages) | none | sealed 42,510 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
-| Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 12 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 105 of 280, inside class 1; reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
+| Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | 61 full reads in 210,992 cycles against at least 256,688 for one decoder, two reads open at once | `top-large_resume` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
