@@ -23,7 +23,7 @@ The binary that the tests call there is ``dv/cov/cov_run.sh``, which starts
 the coverage build with ``+verilator+coverage+file+`` set to a file of its
 own (``<build>_<test>_seed<seed>.dat``). A run that leaves no file fails its
 test. ``top-power_cut_short`` starts three simulator runs, so the suite makes
-43 runs from 41 targets.
+47 runs from 45 targets.
 
 Some tests are left out. ``top-model-check`` runs the reference model
 alone and has no RTL. ``power-cut`` and ``measure-dump`` are not part of
@@ -88,27 +88,26 @@ excluded. They stay in the figures as uncovered code.
 Result
 ------
 
-One run of ``make coverage`` on the RTL of this commit:
+The ``make coverage`` run of the clean-clone CI check on the RTL of this commit:
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   98.7%    3,887 of 3,938
-Branches     at least 90%   97.5%    1,270 of 1,302
-Cover props  listed only    2 of 2   hit 190 and 5,448 times
+Lines        at least 90%   99.0%    3,907 of 3,947
+Branches     at least 90%   97.9%    1,280 of 1,308
+Cover props  listed only    2 of 2   hit 194 and 5,481 times
 ============ ============== ======== ===========
 
-Every one of the 41 test targets passed. On a shared host the runs and the
-summary took 501 s at ``-j 3``, and 895 s in an earlier run with the same
-figures under a heavier load. The two coverage builds took about 9 minutes
+Every one of the 45 test targets passed. On a shared host the runs and the
+summary took 491 s at ``-j 3``. The two coverage builds took about 9 minutes
 (small) and 13 minutes (large) before that, and are reused while the RTL and
 the testbench are unchanged.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
-* ``psb_seq``: the DRAIN and JOURNAL phase budgets never expire, so the
-  timeout events and the ``CK_JOURNAL_CUT`` command are never raised, and
-  ``psb_ckpt_journal`` never sees the cut (line 168).
+* ``psb_ckpt_journal``: the journal cut never arrives while the journal
+  reader is advancing (line 168), although ``top-log_irq_more`` lets the
+  DRAIN and JOURNAL budgets expire.
 * ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
   entry naming a channel or die the build lacks, a trailer with a bad header,
   a wait for the list grant, and the clamps of ``SCAN_COUNT`` above 256 and of
