@@ -170,12 +170,13 @@ with its reason.
 Results
 -------
 
-The last full run was ``make mutants MUTANT_JOBS=3 MUTANT_TIMEOUT=1200`` on
-the current RTL, on a machine shared with other builds. It took 29 minutes:
-21 for the builds and the runs with no row selected, 8 for the rows. Every
-row was killed except m12, which survived ``top-dram_error``, with m03
-equivalent and m28 and m33 waived. Row m12 was then given its own test, as
-below.
+The last full run was the ``make mutants`` of a clean-clone run of
+``.ci/run`` on the RTL of this commit (four jobs, with a power-cut run
+sharing the machine). The builds and the runs with no row selected took
+708 s, and the row runs 1,365 s together (273 s the longest). All 27 rows
+that run were killed, m03 is equivalent and m28 and m33 are waived. An
+earlier run, before ``top-large_read_turns`` existed, killed the same rows
+except m12, which survived ``top-dram_error``.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
