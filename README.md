@@ -76,7 +76,7 @@ make synth     # ASAP7 synthesis and slow-corner timing of the large build (outs
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
-`mutants`. The full-size dump (`measure-dump`), the power-cut trials
+`mutants`, the last with the mutation rows of every unit (`doc/mutants.rst`). The full-size dump (`measure-dump`), the power-cut trials
 (`power-cut`), `make model` and `make synth` run outside it because of their
 run time.
 
