@@ -139,3 +139,4 @@ uses as it is.
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
+| Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped) and 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE) of `doc/design_review.rst` are in the specification but no test provokes them yet |
