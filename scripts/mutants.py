@@ -287,13 +287,16 @@ def draw(args):
     print(f"drew {len(chosen)} rows into {TABLE.name}")
 
 
-def shadow(folder, source, links):
+def shadow(folder, source):
     """A private copy of the repository for one run."""
     if folder.exists():
         shutil.rmtree(folder)
     shutil.copytree(source, folder, symlinks=True)
-    for link in links:
-        name, target = link.split("=", 1)
+
+
+def link(folder, pairs):
+    """Links in a build folder to builds made elsewhere, as (name, target)."""
+    for name, target in pairs:
         (folder / name).parent.mkdir(parents=True, exist_ok=True)
         (folder / name).symlink_to(Path(target).resolve())
 
@@ -407,9 +410,9 @@ def statement(source, line):
     raise ValueError(f"statement at line {line} does not end")
 
 
-def build_copy(rows, folder, source, links):
+def build_copy(rows, folder, source):
     """The copy of the repository with every row behind the select."""
-    shadow(folder, source, links)
+    shadow(folder, source)
     spans, notes = {}, {}
     for row in rows:
         line, reason = locate(row, folder / "rtl")
@@ -457,10 +460,8 @@ def run_row(row, copy, build, timeout):
     folder = build / "rows" / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
-    for name in SHARED_BUILDS:
-        if (build / "base" / name).exists():
-            (folder / name).parent.mkdir(parents=True, exist_ok=True)
-            (folder / name).symlink_to((build / "base" / name).resolve())
+    link(folder, [(name, build / "base" / name) for name in SHARED_BUILDS
+                  if (build / "base" / name).exists()])
     return make(copy, folder, [row["test"]], timeout,
                 [f"SIM_ARGS=+mutant={int(row['id'][1:])}"])
 
@@ -486,7 +487,7 @@ def run(args):
     shutil.copytree(ROOT, build / "source", symlinks=True,
                     ignore=lambda folder, names: skip & set(names) if Path(folder) == ROOT else [])
     copy = build / "copy"
-    notes = build_copy(active, copy, build / "source", [])
+    notes = build_copy(active, copy, build / "source")
 
     # Every test is built once and run with no row selected. One make call
     # builds each testbench once however many tests share it.
@@ -494,10 +495,7 @@ def run(args):
     base = build / "base"
     if base.exists():
         shutil.rmtree(base)
-    for link in args.link:
-        name, target = link.split("=", 1)
-        (base / name).parent.mkdir(parents=True, exist_ok=True)
-        (base / name).symlink_to(Path(target).resolve())
+    link(base, [pair.split("=", 1) for pair in args.link])
     outcome, seconds = make(copy, base, tests, args.base_timeout, ["-k", f"-j{args.jobs}"])
     log = (base / "make.log").read_text()
     failed = set(re.findall(r"^make: \*\*\* \[[^\]]*: (\S+)\] Error", log, re.M))
