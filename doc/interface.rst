@@ -120,6 +120,10 @@ with fail set means the page must be treated as not written. What a failed
 page reads back as is undefined (the testbench models leave a decodable
 trailer with a damaged payload, among other things).
 
+The channel controllers are reset with the block. A reset ends every read in
+flight, and no beat or status of a read commanded before the reset arrives
+after it.
+
 Host front end
 ~~~~~~~~~~~~~~
 
@@ -825,23 +829,98 @@ Otherwise the copy is counted as a conflicting duplicate and never used.
 Later copies of a page already found are ignored. The candidate is good when
 every page below N is found or flagged not placed.
 
-The walk does not wait for a full read. Up to one full read per decoder is in
-flight, each on a channel of its own, while the walk goes on reading
-trailers, so the verdicts of full reads can come back out of scan order. When
-the walk reaches a copy of a page whose earlier copy is still being read, it
-waits for that verdict and looks the page up again. The copy recorded is
-therefore always the first one in scan order that passes, and the counters
-are the same as for pages read one at a time.
+The walk does not wait for a full read. Each page it wants waits in one of
+eight fetch slots until a decoder takes it, and the walk goes on reading
+trailers, so the verdicts of full reads can come back out of scan order. The
+walk waits only when every slot is taken, or when it reaches a copy of a page
+whose earlier copy is still waiting or being read. It then waits for that
+verdict and looks the page up again. The copy recorded is therefore always
+the first one in scan order that passes, and the counters are the same as
+for pages read one at a time. Pass 2 ends once the walk has passed the last
+entry and every slot has its verdict.
 
 If no seal copy passes, or a page is missing, resume falls back once to
 G - 1, when it has seal copies. If that fails too, the result is "no valid
 dump". Every loop is bounded by the scan list length, the pages per block, the
 four seal copies and the two candidates.
 
-A fault qualified during RESUME stops the scan. No further read is issued,
-data still returning from the channels and decoders is discarded until both
-are empty, and the mode then returns to IDLE with the result "stopped". A
-later RESUME starts from scratch.
+A fault qualified during RESUME stops the scan. No further read is
+requested, and pages waiting in the slots are dropped. A request that resume
+has already offered to fq (at most one scan read and one page read) is still
+taken and read. Data still returning from the channels and decoders is
+discarded until both are empty, and the mode then returns to IDLE with the
+result "stopped". A later RESUME starts from scratch.
+
+Reads and decoders
+~~~~~~~~~~~~~~~~~~
+
+Resume hands fq two streams of read requests, and each request names the
+decoder that is to decode it. fq sends the read's data to that decoder and to
+no other.
+
+=========== ================================== =================================
+Stream      Reads                              In flight
+=========== ================================== =================================
+scan read   every trailer read of both passes, one at a time. The next is
+            and the seal copies in full        requested after the verdict of
+                                               the last
+page read   pages of pass 2 in full            at most one open per decoder
+=========== ================================== =================================
+
+A page read is *open* from the cycle fq accepts it until fq has passed its
+last beat to the decoder, which fq reports to resume. Its verdict comes
+later, once the decoder has finished the page.
+
+* A page read goes to the lowest-numbered decoder with no page read open.
+* A scan read goes to the lowest-numbered decoder with no page read open. If
+  every decoder has one, it goes to the decoder after the one that took the
+  previous scan read (decoder 0 after a reset). A seal copy read never meets
+  a page read, because the slots are empty outside pass 2.
+
+Resume offers a page read to fq in the cycle after all of these hold: a slot
+holds a page not yet read, some decoder has no page read open, no other page
+read is open or offered on the page's channel, and the page's channel is not
+that of the scan list entry the walk is on. The last condition keeps the
+walk's next trailer read from queueing behind a whole page on its channel.
+It lapses while the walk waits (for a slot, or for the verdict of an earlier
+copy) and once the walk has passed the last entry. When several pages
+qualify, which one goes first is free. An offered read is held until fq
+takes it.
+
+fq holds one request of each stream. A held read is commanded once its die
+has no operation in flight and the channel takes a command, and the scan
+read goes first when both could go in the same cycle.
+
+A decoder works on at most one full read (a page or a seal copy) and one
+trailer read at a time, and it takes them a codeword at a time. Whenever a
+codeword has ended, or the decoder has nothing in progress, the next
+codeword is the trailer read's if the first beat of that read is waiting on
+its channel, and otherwise the full read's next codeword. A codeword that has
+started runs to its last beat before any other beat reaches that decoder.
+For example, a trailer read whose data arrives while decoder 1 is in chunk 5
+of a page goes in after the last beat of chunk 5, and chunk 6 follows it.
+Decoded codewords leave the decoder in the order they went in, and fq tells
+resume, codeword by codeword in that order, whether each one belongs to a
+trailer read. In the small build the one decoder carries the page reads one
+at a time with the trailer reads between their codewords.
+
+At the flash ports this gives the following, for every build:
+
+* Trailer reads come one at a time, in scan order, in both passes. A scan
+  read is commanded only after the last beat of the previous scan read.
+* In the seal check the seal copies are read in full one at a time, and no
+  other read is in flight beside them.
+* In pass 2, full reads (``FOP_READ_PAGE``) overlap the trailer reads. At
+  most ``DECODERS`` full reads are between their command and their last beat
+  at once, no two of them on one channel. Every full read follows the pass 2
+  trailer read of the same address.
+* A second copy of a sequence number is read in full only after the last
+  beat of the full read of the copy before it.
+* While a page waits in a slot whose channel has no read between its
+  command and its last beat, and that channel is not kept back as the walk's
+  channel, no decoder stays without an open page read for more than 64
+  cycles in a row. Only a flash command queue that holds its ready low can
+  stretch this.
 
 Results
 ~~~~~~~
