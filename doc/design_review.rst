@@ -9,7 +9,8 @@ pages were checked the same way before their RTL, which added cases 20 to
 26. The rule for the lanes' turns on the DRAM read channel was checked after
 its RTL, against the specification alone, and added cases 27 to 31. The
 rule for the ``DUMP_`` registers after an abort was checked the same way and
-added cases 32 to 35. Every case that held is listed below
+added cases 32 to 35, and the pass 2 read rule that lets both decoders work
+at once added cases 36 to 43. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -387,4 +388,106 @@ Registers after an abort
      - The abort wins, and the logging of the events decided in that cycle
        is free. For the write the order is free and the write is accepted.
      - none yet
+     - pending
+
+Pass 2 reads on both decoders
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 36
+     - A fetch slot that is freed when fq takes the read lets pass 2 end
+       while the last page is still in a decoder. The fall-back's seal copy
+       then meets that page's verdict. A copy whose read has passed its last
+       beat but has no verdict yet would not make the walk wait, so a second
+       copy is read and may be counted as a conflict.
+     - high
+     - A page holds its slot from the trailer verdict that made it wanted
+       until its own verdict. The walk waits while an earlier copy holds a
+       slot, and pass 2 ends only when no slot is held.
+     - top ``large_resume_copies`` (failing and passing copies just ahead
+       of their pages, the only passing copy in the last entry)
+     - pending
+   * - 37
+     - The pages of one scan list entry sit on one channel, and page reads
+       of one channel go one at a time. A dump whose blocks hold many pages
+       fills the slots with one channel's pages and runs pass 2 at about the
+       speed of one decoder.
+     - medium
+     - None in the design yet. The specification states the limit, and the
+       README lists it among the known issues.
+     - none yet
+     - open
+   * - 38
+     - After the walk's channel condition lapses, a page of the walk's own
+       block can be read, and the walk's next trailer read on that die then
+       waits for the whole page and its status. The claim that the condition
+       keeps trailer reads from queueing behind pages was too broad.
+     - low
+     - The claim covers only a walk that moves on, and the wait after a
+       lapse is stated.
+     - none (wording)
+     - pending
+   * - 39
+     - Between two pages each decoder waits for the flash read time and the
+       command latency, so its use stays below one.
+     - medium
+     - Stated as a limit. Each decoder's next page is picked as soon as the
+       last one's status is in, and ``large_resume`` prints the busy fraction.
+     - top ``large_resume``
+     - pending
+   * - 40
+     - A page read whose status comes late blocks fq's one page holding
+       register with the next page for its die, so the other decoder waits
+       far longer than 64 cycles. The count of 64 had no start.
+     - medium
+     - A page read stays open until its status, fq holds one page read per
+       decoder, and the count starts when the waiting page, the free decoder
+       and a running scan first meet.
+     - the 64-cycle watch of every top-level test, ``a_decoder_fed`` in
+       ``psb_resume_fetch``
+     - pending
+   * - 41
+     - After a stop, a page read held in fq behind a late status is
+       commanded once the channels and decoders look empty and the mode is
+       already IDLE, so a new RESUME meets its codewords.
+     - high
+     - The stop ends only when fq holds no request and none is offered,
+       every commanded read has returned its last beat and its status, and
+       the decoders and checkers are empty.
+     - top ``large_resume_stop`` (fault with both decoders busy, no read
+       command after the stop, then a full RESUME)
+     - pending
+   * - 42
+     - A program or read in flight at a reset can return its status or
+       beats after it, and a later resume read with the same tag takes them
+       for its own.
+     - medium
+     - The channel controllers must be reset with the block, stated for
+       every operation under Clock and reset. The channel model drops its
+       queues at reset.
+     - top ``large_resume_reset`` (reset with both decoders busy, then a
+       full RESUME), ``large_reset_dump``, ``power_cut_short``
+     - pending
+   * - 43
+     - Several rules were open to two readings: the scan read's decoder
+       pointer at RESUME, a full read still inside a decoder while the next
+       enters, the walk's entry between two entries, a read status with fail
+       set, the port at which a trailer's first beat is seen, and the bound
+       on the new waits.
+     - low
+     - Each is stated: the pointer wraps and only a reset clears it, the
+       limit of one full read is on the decoder's input, the walk's channel
+       is that of the last entry started, the fail bit of a read status is
+       ignored, the beat is seen at the channel port a cycle late, and the
+       waits are bounded by the eight slots and the flash reads.
+     - none (wording)
      - pending

@@ -40,6 +40,12 @@ A reset is a full restart. The entry lists, tag tracker, pool cursors and
 dump state are lost, and the block comes up in IDLE with power not yet
 qualified good. Flash and DRAM contents are outside the block and survive.
 
+The flash channel controllers must be reset with the block, because flash
+statuses and read beats carry nothing that the block could match against
+its own commands after a reset. A reset ends every flash operation in
+flight. No status or read beat of a command sent before the reset arrives
+after it, and a program cut by the reset leaves its page undefined.
+
 Port summary
 ------------
 
@@ -120,9 +126,8 @@ with fail set means the page must be treated as not written. What a failed
 page reads back as is undefined (the testbench models leave a decodable
 trailer with a damaged payload, among other things).
 
-The channel controllers are reset with the block. A reset ends every read in
-flight, and no beat or status of a read commanded before the reset arrives
-after it.
+The fail bit of a read status is ignored. The data that the read returned
+decides.
 
 Host front end
 ~~~~~~~~~~~~~~
@@ -829,15 +834,17 @@ Otherwise the copy is counted as a conflicting duplicate and never used.
 Later copies of a page already found are ignored. The candidate is good when
 every page below N is found or flagged not placed.
 
-The walk does not wait for a full read. Each page it wants waits in one of
-eight fetch slots until a decoder takes it, and the walk goes on reading
-trailers, so the verdicts of full reads can come back out of scan order. The
-walk waits only when every slot is taken, or when it reaches a copy of a page
-whose earlier copy is still waiting or being read. It then waits for that
-verdict and looks the page up again. The copy recorded is therefore always
-the first one in scan order that passes, and the counters are the same as
-for pages read one at a time. Pass 2 ends once the walk has passed the last
-entry and every slot has its verdict.
+The walk does not wait for a full read. Each page it wants takes one of
+eight fetch slots, from the trailer verdict that made it wanted until the
+verdict of its own full read, and the walk goes on reading trailers, so the
+verdicts of full reads can come back out of scan order. The walk waits only
+when all eight slots are held, or when it reaches a copy of a page whose
+earlier copy still holds a slot. It then waits for that verdict and looks
+the page up again. The copy recorded is therefore always the first one in
+scan order that passes, and the counters are the same as for pages read one
+at a time. Pass 2 ends once the walk has passed the last entry and no slot
+is held. These waits are bounded by the eight slots and by the progress of
+the flash reads.
 
 If no seal copy passes, or a page is missing, resume falls back once to
 G - 1, when it has seal copies. If that fails too, the result is "no valid
@@ -845,18 +852,20 @@ dump". Every loop is bounded by the scan list length, the pages per block, the
 four seal copies and the two candidates.
 
 A fault qualified during RESUME stops the scan. No further read is
-requested, and pages waiting in the slots are dropped. A request that resume
-has already offered to fq (at most one scan read and one page read) is still
-taken and read. Data still returning from the channels and decoders is
-discarded until both are empty, and the mode then returns to IDLE with the
-result "stopped". A later RESUME starts from scratch.
+requested, and pages not yet picked for a decoder are dropped from the
+slots. Reads that resume has already offered to fq or that fq holds (at most
+one scan read and one page read per decoder) are still commanded and read.
+Their data is discarded. The stop ends, and the mode returns to IDLE with
+the result "stopped", only once fq holds no request and none is offered to
+it, every read commanded has returned its last beat and its status, and the
+decoders and checkers are empty. A later RESUME starts from scratch.
 
 Reads and decoders
 ~~~~~~~~~~~~~~~~~~
 
-Resume hands fq two streams of read requests, and each request names the
-decoder that is to decode it. fq sends the read's data to that decoder and to
-no other.
+Resume hands fq its scan reads on one request stream, each request naming
+the decoder that is to decode it, and the page reads of pass 2 on a port of
+each decoder. fq sends a read's data to that decoder and to no other.
 
 =========== ================================== =================================
 Stream      Reads                              In flight
@@ -867,35 +876,39 @@ scan read   every trailer read of both passes, one at a time. The next is
 page read   pages of pass 2 in full            at most one open per decoder
 =========== ================================== =================================
 
-A page read is *open* from the cycle fq accepts it until fq has passed its
-last beat to the decoder, which fq reports to resume. Its verdict comes
-later, once the decoder has finished the page.
+Each cycle resume picks at most one page for a decoder. The page must hold a
+slot and not have been picked yet, some decoder must have no page read open
+and fewer than two page reads waiting for their verdicts, no page read may
+be open on the page's channel, and the page's channel must
+not be the walk's channel. The walk's channel is that of the last scan list
+entry whose block the walk has started, and this condition lapses while the
+walk waits (for a slot, or for the verdict of an earlier copy) and once the
+walk has passed the last entry. It keeps the walk's next trailer read from
+queueing behind a whole page while the walk moves on. The page goes to the
+lowest-numbered decoder with no page read open. When several pages qualify,
+which one goes first is free. The read is offered on that decoder's port
+from the next cycle until fq takes it.
 
-* A page read goes to the lowest-numbered decoder with no page read open.
-* A scan read goes to the lowest-numbered decoder with no page read open. If
-  every decoder has one, it goes to the decoder after the one that took the
-  previous scan read (decoder 0 after a reset). A seal copy read never meets
-  a page read, because the slots are empty outside pass 2.
+A page read is *open* from its pick until fq has taken its status, which fq
+reports to resume. Its verdict comes later, once the decoder has finished
+the page. A scan read goes to the lowest-numbered decoder with no page read
+open. If every decoder has one, it goes to the decoder after the one that
+took the previous scan read, wrapping to decoder 0 (decoder 0 after a reset,
+and a RESUME does not change it). A seal copy read never meets a page read,
+because no slot is held outside pass 2.
 
-Resume offers a page read to fq in the cycle after all of these hold: a slot
-holds a page not yet read, some decoder has no page read open, no other page
-read is open or offered on the page's channel, and the page's channel is not
-that of the scan list entry the walk is on. The last condition keeps the
-walk's next trailer read from queueing behind a whole page on its channel.
-It lapses while the walk waits (for a slot, or for the verdict of an earlier
-copy) and once the walk has passed the last entry. When several pages
-qualify, which one goes first is free. An offered read is held until fq
-takes it.
+fq holds one scan read and one page read per decoder, each in a register of
+its own. A held read is commanded once its die has no operation in flight and
+the channel takes a command. When several could go in one cycle, the scan
+read goes first and then the page reads in decoder order.
 
-fq holds one request of each stream. A held read is commanded once its die
-has no operation in flight and the channel takes a command, and the scan
-read goes first when both could go in the same cycle.
-
-A decoder works on at most one full read (a page or a seal copy) and one
-trailer read at a time, and it takes them a codeword at a time. Whenever a
-codeword has ended, or the decoder has nothing in progress, the next
-codeword is the trailer read's if the first beat of that read is waiting on
-its channel, and otherwise the full read's next codeword. A codeword that has
+A decoder takes at most one full read (a page or a seal copy) and one
+trailer read at a time on its input, a codeword at a time. The codewords of
+a page that has passed its last beat may still be in the decoder while the
+next page goes in. Whenever a codeword has ended, or the decoder's input has
+nothing in progress, the next codeword is the trailer read's if the first
+beat of that read has been waiting at its channel port since the cycle
+before, and otherwise the full read's next codeword. A codeword that has
 started runs to its last beat before any other beat reaches that decoder.
 For example, a trailer read whose data arrives while decoder 1 is in chunk 5
 of a page goes in after the last beat of chunk 5, and chunk 6 follows it.
@@ -904,6 +917,16 @@ resume, codeword by codeword in that order, whether each one belongs to a
 trailer read. In the small build the one decoder carries the page reads one
 at a time with the trailer reads between their codewords.
 
+These rules keep both decoders busy only while the slots hold pages of at
+least two channels other than the walk's, because page reads of one channel
+go one at a time. The pages of one scan list entry all sit on one channel,
+so a dump whose blocks hold many pages each fills the slots with pages of
+one channel and runs pass 2 at about the speed of one decoder. When the
+walk's channel condition lapses and a page of the walk's own block is
+picked, the walk's next trailer read on that die waits for that page read
+and its status. Between two pages a decoder also waits for the flash read
+time and the command and status latency.
+
 At the flash ports this gives the following, for every build:
 
 * Trailer reads come one at a time, in scan order, in both passes. A scan
@@ -911,16 +934,18 @@ At the flash ports this gives the following, for every build:
 * In the seal check the seal copies are read in full one at a time, and no
   other read is in flight beside them.
 * In pass 2, full reads (``FOP_READ_PAGE``) overlap the trailer reads. At
-  most ``DECODERS`` full reads are between their command and their last beat
+  most ``DECODERS`` full reads are between their command and their status
   at once, no two of them on one channel. Every full read follows the pass 2
   trailer read of the same address.
-* A second copy of a sequence number is read in full only after the last
-  beat of the full read of the copy before it.
-* While a page waits in a slot whose channel has no read between its
-  command and its last beat, and that channel is not kept back as the walk's
-  channel, no decoder stays without an open page read for more than 64
-  cycles in a row. Only a flash command queue that holds its ready low can
-  stretch this.
+* A second copy of a sequence number is read in full only after the verdict
+  of the copy before it, so after the last beat of that copy's full read,
+  and only when that copy failed.
+* Take a page that holds a slot without having been picked, whose channel
+  has no read between its command and its status, and whose channel is not
+  kept back as the walk's channel. While such a page exists, resume is not
+  stopping and a decoder has no open page read, count the cycles in a row.
+  The count never passes 64. Only a flash command queue that holds its
+  ready low can stretch this.
 
 Results
 ~~~~~~~
