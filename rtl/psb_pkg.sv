@@ -21,6 +21,8 @@ package psb_pkg;
   localparam int DIE_W = 2;
   localparam int MAX_LANES = 2;
   localparam int LANE_W = 1;
+  localparam int MAX_DECODERS = 2;
+  localparam int DECODER_W = 1;
   localparam int MAX_PAGES = 2304;
   localparam int SEQ_W = 12;
   localparam int SEQ_CNT_W = SEQ_W + 1;
@@ -229,10 +231,11 @@ package psb_pkg;
     logic [SLOTS-1:0][ENTRY_W-1:0] entry;
   } page_done_t;
 
-  // Resume read request from resume to fq
+  // Resume read request from resume to fq, with the decoder that takes it
   typedef struct packed {
-    flash_addr_t addr;
-    logic        trailer_only;
+    flash_addr_t          addr;
+    logic                 trailer_only;
+    logic [DECODER_W-1:0] decoder;
   } read_req_t;
 
   // Commands from regs to seq

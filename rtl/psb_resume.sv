@@ -1,9 +1,10 @@
 // Resume engine. At power-up firmware starts a scan of the dump area, and we
 // read trailers and pages through fq and the decoders, choose the newest
 // generation whose seal and pages all check out (or the one below it) and
-// leave its manifest in the scan window. The sequencer, the pass 2 page
-// reads, one receive-side checker per decoder and the memories sit in their
-// own modules.
+// leave its manifest in the scan window. The scan's own reads and the pass 2
+// page reads go to fq on two ports, each naming its decoder. The sequencer,
+// the page reads, one receive-side checker per decoder and the memories sit
+// in their own modules.
 module psb_resume
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -26,11 +27,20 @@ module psb_resume
     output logic o_done,
     output logic o_busy,
 
-    // reads through fq
-    output logic      o_rreq_valid,
-    input  logic      i_rreq_ready,
-    output read_req_t o_rreq,
-    input  logic      i_read_idle,
+    // scan reads and page reads through fq
+    output logic                     o_rreq_valid,
+    input  logic                     i_rreq_ready,
+    output read_req_t                o_rreq,
+    output logic        [DECODERS-1:0] o_preq_valid,
+    input  logic        [DECODERS-1:0] i_preq_ready,
+    output flash_addr_t [DECODERS-1:0] o_preq_addr,
+    input  logic      [DECODERS-1:0] i_page_done,
+    input  logic                     i_read_idle,
+
+    // kind of each codeword, in decoder order
+    input  logic [DECODERS-1:0] i_kind_valid,
+    output logic [DECODERS-1:0] o_kind_ready,
+    input  logic [DECODERS-1:0] i_kind_trailer,
 
     // decoder outputs
     input  logic [DECODERS-1:0]             i_msg_valid,
@@ -61,6 +71,7 @@ module psb_resume
   localparam int CRC_ADDR_W = $clog2(MAX_PAGES / 2);
   localparam int UNPLACED_WORDS = (MAX_PAGES + BEAT_W - 1) / BEAT_W;
   localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1;
+  localparam int DECODER_IW = (DECODERS > 1) ? $clog2(DECODERS) : 1;
 
   // scan reads and page reads
   logic                                                   drain;
@@ -68,10 +79,16 @@ module psb_resume
   logic                                                   scan_ready;
   read_req_t                                              scan_rreq;
   logic                                                   scan_seal;
-  logic        [       DECODERS-1:0]                      issue;
-  logic                                                   issue_full;
-  logic                                                   issue_seal;
-  logic                                                   issue_page;
+  logic                                                   scan_accept;
+  logic        [     DECODER_IW-1:0]                      scan_dec;
+  logic        [     DECODER_IW-1:0]                      scan_dec_r;
+  logic        [     DECODER_IW-1:0]                      last_scan_dec_r;
+  logic        [       DECODERS-1:0]                      page_issue;
+  logic        [       DECODERS-1:0]                      open;
+  logic        [       DECODERS-1:0]                      issue_full;
+  logic        [       DECODERS-1:0]                      issue_seal;
+  logic        [       DECODERS-1:0]                      issue_trailer;
+  logic        [         CHAN_W-1:0]                      walk_chan;
   logic        [          GEN_W-1:0]                      gen_min;
   logic        [          GEN_W-1:0]                      gen_max;
   logic        [          GEN_W-1:0]                      candidate;
@@ -195,6 +212,7 @@ module psb_resume
       .i_pending         (pending),
       .i_fetch_empty     (fetch_empty),
       .o_walk_idle       (walk_idle),
+      .o_walk_chan       (walk_chan),
       .i_page_record     (page_record),
       .i_page_count      (page_count),
       .i_page_conflict   (page_conflict),
@@ -232,17 +250,13 @@ module psb_resume
       .i_rst_n         (i_rst_n),
       .i_drain         (drain),
       .i_walk_idle     (walk_idle),
-      .i_scan_valid    (scan_valid),
-      .o_scan_ready    (scan_ready),
-      .i_scan_rreq     (scan_rreq),
-      .i_scan_seal     (scan_seal),
-      .o_rreq_valid    (o_rreq_valid),
-      .i_rreq_ready    (i_rreq_ready),
-      .o_rreq          (o_rreq),
-      .o_issue         (issue),
-      .o_issue_full    (issue_full),
-      .o_issue_seal    (issue_seal),
-      .o_issue_page    (issue_page),
+      .i_walk_chan     (walk_chan),
+      .o_preq_valid    (o_preq_valid),
+      .i_preq_ready    (i_preq_ready),
+      .o_preq_addr     (o_preq_addr),
+      .o_issue         (page_issue),
+      .i_page_done     (i_page_done),
+      .o_open          (open),
       .i_push          (push),
       .o_push_ready    (push_ready),
       .i_push_addr     (scan_rreq.addr),
@@ -265,6 +279,47 @@ module psb_resume
       .o_chunk_fails   (page_chunk_fails)
   );
 
+  // Scan reads go to the lowest decoder with no page read open, or else to
+  // the decoder after the last one used. The choice is frozen while the
+  // request waits, so the request stays stable.
+  always_comb begin
+    scan_dec = (32'(last_scan_dec_r) == DECODERS - 1) ? '0 : last_scan_dec_r + 1'b1;
+    for (int decoder = DECODERS - 1; decoder >= 0; decoder--) begin
+      if (!open[decoder]) scan_dec = DECODER_IW'(decoder);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_dec_r      <= '0;
+      last_scan_dec_r <= '0;
+    end else begin
+      if (!scan_valid) scan_dec_r <= scan_dec;
+      if (scan_accept) last_scan_dec_r <= scan_dec_r;
+    end
+  end
+
+  assign o_rreq_valid = scan_valid;
+  assign scan_ready   = i_rreq_ready;
+  assign scan_accept  = scan_valid && i_rreq_ready;
+
+  always_comb begin
+    o_rreq = scan_rreq;
+    o_rreq.decoder = DECODER_W'(scan_dec_r);
+  end
+
+  // Reads handed to each decoder
+  always_comb begin
+    issue_full    = page_issue;
+    issue_seal    = '0;
+    issue_trailer = '0;
+    if (scan_accept) begin
+      issue_full[scan_dec_r]    = issue_full[scan_dec_r] || !scan_rreq.trailer_only;
+      issue_seal[scan_dec_r]    = scan_seal;
+      issue_trailer[scan_dec_r] = scan_rreq.trailer_only;
+    end
+  end
+
   // One checker per decoder
   for (genvar lane = 0; lane < DECODERS; lane++) begin : g_lane
     psb_resume_check #(
@@ -272,10 +327,13 @@ module psb_resume
     ) u_check (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
-        .i_issue          (issue[lane]),
-        .i_issue_full     (issue_full),
-        .i_issue_seal     (issue_seal),
-        .i_issue_page     (issue_page),
+        .i_issue_full     (issue_full[lane]),
+        .i_issue_seal     (issue_seal[lane]),
+        .i_issue_page     (page_issue[lane]),
+        .i_issue_trailer  (issue_trailer[lane]),
+        .i_kind_valid     (i_kind_valid[lane]),
+        .o_kind_ready     (o_kind_ready[lane]),
+        .i_kind_trailer   (i_kind_trailer[lane]),
         .i_gen_min        (gen_min),
         .i_gen_max        (gen_max),
         .i_candidate      (candidate),
@@ -404,8 +462,8 @@ module psb_resume
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |-> !o_rreq_valid && (o_msg_ready == '0) && !o_win_ready &&
-        !o_win_rvalid;
+    @(posedge i_clk) !i_rst_n |-> !o_rreq_valid && o_preq_valid == '0 && (o_msg_ready == '0) &&
+        !o_win_ready && !o_win_rvalid;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
@@ -413,7 +471,7 @@ module psb_resume
 
   // every codeword asked for is back before the scan reports
   property p_done_when_empty;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> check_idle && !o_rreq_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> check_idle && !o_rreq_valid && o_preq_valid == '0;
   endproperty
   a_done_when_empty :
   assert property (p_done_when_empty)
@@ -444,6 +502,24 @@ module psb_resume
   a_one_scan_verdict :
   assert property (p_one_scan_verdict)
   else $error("psb_resume scan verdicts or seal writes from two decoders at once");
+
+  // a seal copy never meets a page read on a decoder
+  property p_seal_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) scan_accept && !scan_rreq.trailer_only |->
+        page_issue == '0 && open == '0;
+  endproperty
+  a_seal_alone :
+  assert property (p_seal_alone)
+  else $error("psb_resume seal copy read beside a page read");
+
+  property p_scan_decoder_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid && !i_rreq_ready |=> $stable(
+        o_rreq.decoder
+    );
+  endproperty
+  a_scan_decoder_held :
+  assert property (p_scan_decoder_held)
+  else $error("psb_resume scan read changed decoder while waiting");
 
   property p_record_alone;
     @(posedge i_clk) disable iff (!i_rst_n) !(page_record && seal_record);

@@ -1,11 +1,12 @@
-// Receive side of the resume engine, one per decoder. We take the message
-// beats of the decoder's reads in the order they were issued to it, run the
-// payload and header CRCs as the beats stream past, count the zero bits of a
-// trailer for the erased test and pick the page CRC list, not-placed bits and
-// chain links out of a seal payload. The links of the last seal read, kept
-// outside and shared by every checker, tell each later trailer which
-// generation its sequence number must carry. Each read ends in one verdict,
-// three cycles after its last beat, held until it is taken.
+// Receive side of the resume engine, one per decoder. The decoder carries one
+// full read and one trailer read at a time, a codeword at a time, and fq tells
+// us which of the two each codeword belongs to. We run the payload and header
+// CRCs as the beats stream past, count the zero bits of a trailer for the
+// erased test and pick the page CRC list, not-placed bits and chain links out
+// of a seal payload. The links of the last seal read, kept outside and shared
+// by every checker, tell each later trailer which generation its sequence
+// number must carry. Each read ends in one verdict, three cycles after its
+// last beat, held until it is taken.
 module psb_resume_check
   import psb_pkg::*;
   import psb_crc_pkg::*;
@@ -23,11 +24,16 @@ module psb_resume_check
     input logic i_clk,
     input logic i_rst_n,
 
-    // read handed to fq for this decoder
-    input logic i_issue,
+    // reads handed to fq for this decoder
     input logic i_issue_full,
     input logic i_issue_seal,
     input logic i_issue_page,
+    input logic i_issue_trailer,
+
+    // kind of each codeword, in decoder order
+    input  logic i_kind_valid,
+    output logic o_kind_ready,
+    input  logic i_kind_trailer,
 
     // header and seal checks
     input logic [GEN_W-1:0] i_gen_min,
@@ -72,6 +78,8 @@ module psb_resume_check
   localparam int WORD_W = $clog2(PAYLOAD_BEATS);
   localparam int OUTSTANDING_W = 6;
   localparam int READS = 4;
+  localparam int TRAILER_COUNT_W = 2;
+  localparam int TRAILER_WORD_W = 4;
   localparam int ERASED_ZEROS = 16;
   localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
   localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
@@ -111,13 +119,15 @@ module psb_resume_check
     return (BEAT_W'(1) << left[5:0]) - BEAT_W'(1);
   endfunction
 
-  // reads issued to this decoder, oldest first
+  // full reads issued to this decoder, oldest first, and its trailer reads
   read_t issue_read;
   logic reads_push_ready;
-  logic active;
+  logic full_active;
   read_t head;
-  logic full_r;
   logic seal_r;
+  logic [TRAILER_COUNT_W-1:0] trailers_r;
+  logic [TRAILER_COUNT_W-1:0] trailers_nxt;
+  logic cw_trailer;
   read_t s1_read_r;
   // a read's length is not needed past its last beat
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,23 +139,28 @@ module psb_resume_check
   logic [4:0] codeword_nxt;
   logic [PAGE_BEAT_W-1:0] beat_r;
   logic [PAGE_BEAT_W-1:0] beat_nxt;
+  logic [TRAILER_WORD_W-1:0] trailer_beat_r;
+  logic [TRAILER_WORD_W-1:0] trailer_beat_nxt;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic [OUTSTANDING_W-1:0] outstanding_nxt;
   logic held;
   logic take;
   logic take_last;
+  logic take_final_full;
   logic take_final;
 
   // registered beat
   logic s1_valid_r;
   logic [BEAT_W-1:0] s1_data_r;
   logic s1_first_r;
+  logic s1_short_first_r;
   logic s1_last_r;
   logic s1_fail_r;
   logic s1_final_r;
   logic s1_payload_r;
   logic [WORD_W-1:0] s1_word_r;
   logic s1_start;
+  logic s1_short_start;
 
   // running checks
   logic [31:0] payload_crc_r;
@@ -190,8 +205,8 @@ module psb_resume_check
   logic [LINK_COUNT_W-1:0] s1_link_count;
   logic link_ok;
 
-  // Reads in issue order
-  assign issue_read = '{full: i_issue_full, seal: i_issue_seal, page: i_issue_page};
+  // Full reads in issue order
+  assign issue_read = '{full: 1'b1, seal: i_issue_seal, page: i_issue_page};
 
   psb_fifo #(
       .WIDTH($bits(read_t)),
@@ -199,47 +214,57 @@ module psb_resume_check
   ) u_reads (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_issue),
+      .i_push_valid(i_issue_full),
       .o_push_ready(reads_push_ready),
       .i_push_data (issue_read),
-      .o_pop_valid (active),
-      .i_pop_ready (take_final),
+      .o_pop_valid (full_active),
+      .i_pop_ready (take_final_full),
       .o_pop_data  (head),
       /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign full_r = head.full;
   assign seal_r = head.seal;
+  assign cw_trailer = i_kind_trailer;
 
   // Beats stop while a verdict waits to be taken. A read is at least 16
   // beats long, so the next verdict never catches up with a held one.
   assign held = o_res_valid && !i_res_ready;
-  assign o_msg_ready = i_rst_n && active && !held;
+  assign o_msg_ready = i_rst_n && i_kind_valid && !held;
   assign take = i_msg_valid && o_msg_ready;
   assign take_last = take && i_msg_last;
-  assign take_final = take_last && (codeword_r == (full_r ? 5'(CHUNKS) : 5'd0));
+  assign o_kind_ready = take_last;
+  assign take_final_full = take_last && !cw_trailer && (codeword_r == 5'(CHUNKS));
+  assign take_final = take_final_full || (take_last && cw_trailer);
 
   always_comb begin
-    codeword_nxt    = codeword_r;
-    beat_nxt        = beat_r;
-    outstanding_nxt = outstanding_r - OUTSTANDING_W'(take_last);
+    codeword_nxt     = codeword_r;
+    beat_nxt         = beat_r;
+    trailer_beat_nxt = trailer_beat_r;
+    trailers_nxt     = trailers_r;
+    outstanding_nxt  = outstanding_r - OUTSTANDING_W'(take_last);
 
-    if (take) begin
+    // a trailer read's codeword leaves the full read's position alone
+    if (take && cw_trailer) begin
+      trailer_beat_nxt = i_msg_last ? '0 : trailer_beat_r + 1'b1;
+      if (i_msg_last) trailers_nxt = trailers_nxt - 1'b1;
+    end
+    if (take && !cw_trailer) begin
       beat_nxt = beat_r + 1'b1;
+      if (i_msg_last) codeword_nxt = codeword_r + 1'b1;
     end
-    if (take_last) begin
-      codeword_nxt = codeword_r + 1'b1;
-    end
-    if (take_final) begin
+    if (take_final_full) begin
       beat_nxt     = '0;
       codeword_nxt = '0;
     end
 
-    if (i_issue) begin
-      outstanding_nxt = outstanding_nxt + (i_issue_full ? OUTSTANDING_W'(CHUNKS + 1) :
-          OUTSTANDING_W'(1));
+    if (i_issue_full) begin
+      outstanding_nxt = outstanding_nxt + OUTSTANDING_W'(CHUNKS + 1);
+    end
+    if (i_issue_trailer) begin
+      outstanding_nxt = outstanding_nxt + OUTSTANDING_W'(1);
+      trailers_nxt    = trailers_nxt + 1'b1;
     end
   end
 
@@ -257,22 +282,26 @@ module psb_resume_check
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      s1_data_r    <= i_msg_data;
-      s1_first_r   <= (beat_r == '0) && (codeword_r == '0);
-      s1_last_r    <= i_msg_last;
-      s1_fail_r    <= i_msg_fail;
-      s1_final_r   <= take_final;
-      s1_payload_r <= full_r && !beat_r[PAGE_BEAT_W-1];
-      s1_word_r    <= beat_r[WORD_W-1:0];
+      s1_data_r <= i_msg_data;
+      s1_first_r <= !cw_trailer && (beat_r == '0) && (codeword_r == '0);
+      s1_short_first_r <= cw_trailer ? (trailer_beat_r == '0) :
+          (beat_r == PAGE_BEAT_W'(PAYLOAD_BEATS));
+      s1_last_r <= i_msg_last;
+      s1_fail_r <= i_msg_fail;
+      s1_final_r <= take_final;
+      s1_payload_r <= !cw_trailer && !beat_r[PAGE_BEAT_W-1];
+      s1_word_r <= cw_trailer ? WORD_W'(trailer_beat_r) : beat_r[WORD_W-1:0];
     end
   end
 
-  // The first beat of a read starts every running check afresh, because the
-  // next read can follow the last one without a gap.
+  // The first beat of a full read starts its payload checks afresh, and the
+  // first beat of every trailer codeword its header checks, because a
+  // trailer read can sit between two chunks of a page with no gap.
   assign s1_start = s1_valid_r && s1_first_r;
+  assign s1_short_start = s1_valid_r && s1_short_first_r;
   assign payload_crc_base = s1_start ? CRC32C_INIT : payload_crc_r;
-  assign header_crc_base = s1_start ? CRC32C_INIT : header_crc_r;
-  assign zeros_base = s1_start ? '0 : zeros_r;
+  assign header_crc_base = s1_short_start ? CRC32C_INIT : header_crc_r;
+  assign zeros_base = s1_short_start ? '0 : zeros_r;
 
   // Seal payload positions
   assign s1_header_word = s1_word_r & WORD_W'(TRAILER_MSG_BEATS - 1);
@@ -327,7 +356,6 @@ module psb_resume_check
   always_ff @(posedge i_clk) begin
     if (s1_start) begin
       chunk_fails_r  <= '0;
-      trailer_fail_r <= 1'b0;
       seal_head_ok_r <= 1'b0;
       seal_pages_r   <= '1;
       unplaced_r     <= '0;
@@ -359,9 +387,6 @@ module psb_resume_check
       if (s1_last_r) begin
         trailer_fail_r <= s1_fail_r;
       end
-    end else if (s1_start) begin
-      zeros_r      <= '0;
-      header_crc_r <= CRC32C_INIT;
     end
 
     if (count_pending_r) begin
@@ -413,7 +438,7 @@ module psb_resume_check
   // The read's kind leaves the queue with its final beat, so it is carried
   // along to the verdict.
   always_ff @(posedge i_clk) begin
-    if (take_final) s1_read_r <= head;
+    if (take_final) s1_read_r <= cw_trailer ? '0 : head;
     if (s1_valid_r && s1_final_r) finish_read_r <= s1_read_r;
   end
 
@@ -443,6 +468,8 @@ module psb_resume_check
     if (!i_rst_n) begin
       codeword_r      <= '0;
       beat_r          <= '0;
+      trailer_beat_r  <= '0;
+      trailers_r      <= '0;
       outstanding_r   <= '0;
       count_pending_r <= 1'b0;
       finish_r        <= 1'b0;
@@ -452,6 +479,8 @@ module psb_resume_check
     end else begin
       codeword_r      <= codeword_nxt;
       beat_r          <= beat_nxt;
+      trailer_beat_r  <= trailer_beat_nxt;
+      trailers_r      <= trailers_nxt;
       outstanding_r   <= outstanding_nxt;
       count_pending_r <= s1_valid_r && s1_in_unplaced;
       finish_r        <= s1_valid_r && s1_final_r;
@@ -470,7 +499,7 @@ module psb_resume_check
   else $error("psb_resume_check ready high in reset");
 
   property p_reads_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> reads_push_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue_full |-> reads_push_ready;
   endproperty
   a_reads_room :
   assert property (p_reads_room)
@@ -484,7 +513,8 @@ module psb_resume_check
   else $error("psb_resume_check more codewords received than issued");
 
   property p_beats_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> active;
+    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> i_kind_valid &&
+        (i_kind_trailer ? trailers_r != '0 : full_active);
   endproperty
   a_beats_expected :
   assert property (p_beats_expected)
@@ -502,9 +532,9 @@ module psb_resume_check
 
   // codeword ends fall where the page format puts them
   property p_last_placed;
-    @(posedge i_clk) disable iff (!i_rst_n) take |-> i_msg_last == (full_r &&
-        !beat_r[PAGE_BEAT_W-1] ? (beat_r[6:0] == 7'(CHUNK_BEATS - 1)) :
-        (beat_r[3:0] == 4'(TRAILER_MSG_BEATS - 1)));
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> i_msg_last == (cw_trailer ?
+        (trailer_beat_r == 4'(TRAILER_MSG_BEATS - 1)) : !beat_r[PAGE_BEAT_W-1] ?
+        (beat_r[6:0] == 7'(CHUNK_BEATS - 1)) : (beat_r[3:0] == 4'(TRAILER_MSG_BEATS - 1)));
   endproperty
   a_last_placed :
   assert property (p_last_placed)
@@ -528,10 +558,18 @@ module psb_resume_check
   assert property (p_seal_links)
   else $error("psb_resume_check seal with %0d links passed", i_links.count);
 
-  // a page read and a scan read behind it, at most
+  // two full reads and a trailer read, at most
   property p_outstanding_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= 2 * (CHUNKS + 1);
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= 2 * (CHUNKS + 1) + 1;
   endproperty
+  // the scan keeps one read of its own in flight
+  property p_one_trailer;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue_trailer |-> trailers_r == '0;
+  endproperty
+  a_one_trailer :
+  assert property (p_one_trailer)
+  else $error("psb_resume_check second trailer read issued while one is in flight");
+
   a_outstanding_bound :
   assert property (p_outstanding_bound)
   else $error("psb_resume_check outstanding codewords above two pages");

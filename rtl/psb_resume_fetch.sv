@@ -1,37 +1,30 @@
 // Page reads of pass 2. The walk hands us each page it wants read in full,
 // and we keep it in a slot until its verdict has been recorded or counted.
-// Reads go out in groups of one per decoder, each on a channel of its own, so
-// the decoders work on pages side by side. fq hands read k to decoder
-// k % DECODERS, so we follow that rotation to know which checker answers.
+// Every decoder without an open page read gets the next waiting page whose
+// channel has no page read open, so the decoders work side by side whatever
+// the other is doing. One page is picked a cycle and shown to fq on the port
+// of its decoder, and the read stays open until fq has taken its status.
 module psb_resume_fetch
   import psb_pkg::*;
   import psb_resume_pkg::*;
 #(
-    parameter  int DECODERS  = 1,
-    localparam int DECODER_W = (DECODERS > 1) ? $clog2(DECODERS) : 1
+    parameter  int DECODERS   = 1,
+    localparam int DECODER_IW = (DECODERS > 1) ? $clog2(DECODERS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic i_drain,
-    input logic i_walk_idle,
+    input logic              i_drain,
+    input logic              i_walk_idle,
+    input logic [CHAN_W-1:0] i_walk_chan,
 
-    // reads of the scan itself
-    input  logic      i_scan_valid,
-    output logic      o_scan_ready,
-    input  read_req_t i_scan_rreq,
-    input  logic      i_scan_seal,
-
-    // reads through fq
-    output logic      o_rreq_valid,
-    input  logic      i_rreq_ready,
-    output read_req_t o_rreq,
-
-    // checker of each read's decoder
-    output logic [DECODERS-1:0] o_issue,
-    output logic                o_issue_full,
-    output logic                o_issue_seal,
-    output logic                o_issue_page,
+    // page reads through fq, a port for each decoder
+    output logic        [DECODERS-1:0] o_preq_valid,
+    input  logic        [DECODERS-1:0] i_preq_ready,
+    output flash_addr_t [DECODERS-1:0] o_preq_addr,
+    output logic        [DECODERS-1:0] o_issue,
+    input  logic        [DECODERS-1:0] i_page_done,
+    output logic        [DECODERS-1:0] o_open,
 
     // pages the walk wants
     input  logic                    i_push,
@@ -60,7 +53,6 @@ module psb_resume_fetch
     output logic        [      4:0] o_chunk_fails
 );
 
-  localparam int GROUP_W = DECODER_W + 1;
   localparam int LANE_READS = 2;
 
   // slots
@@ -68,41 +60,37 @@ module psb_resume_fetch
   logic        [ FETCH_SLOTS-1:0]                   valid_nxt;
   logic        [ FETCH_SLOTS-1:0]                   issued_r;
   logic        [ FETCH_SLOTS-1:0]                   issued_nxt;
+  logic        [ FETCH_SLOTS-1:0]                   streaming_r;
+  logic        [ FETCH_SLOTS-1:0]                   streaming_nxt;
   flash_addr_t [ FETCH_SLOTS-1:0]                   addr_r;
   logic        [ FETCH_SLOTS-1:0][       SEQ_W-1:0] seq_r;
   logic        [ FETCH_SLOTS-1:0][             7:0] type_r;
   logic        [ FETCH_SLOTS-1:0][            31:0] crc_r;
   logic        [ FETCH_SLOTS-1:0]                   chan_busy;
+  logic        [ FETCH_SLOTS-1:0]                   walk_chan;
   logic        [ FETCH_SLOTS-1:0]                   eligible;
-  logic        [ FETCH_SLOTS-1:0]                   other_chan;
   logic        [ FETCH_SLOTS-1:0]                   pending;
-  logic        [ FETCH_SLOTS-1:0]                   in_flight;
   logic        [ FETCH_SLOTS-1:0]                   free;
   logic        [FETCH_SLOT_W-1:0]                   first;
   logic        [FETCH_SLOT_W-1:0]                   free_slot;
-  logic                                             any_eligible;
-  logic                                             second;
 
-  // groups and the port
-  logic        [     GROUP_W-1:0]                   group_left_r;
-  logic        [     GROUP_W-1:0]                   group_left_nxt;
-  logic                                             start;
-  logic                                             fetch_valid;
-  logic                                             lock_fetch_r;
-  logic                                             lock_scan_r;
-  logic        [FETCH_SLOT_W-1:0]                   shown_r;
-  logic        [FETCH_SLOT_W-1:0]                   fetch_slot;
-  logic                                             sel_fetch;
-  logic                                             accept;
-  logic                                             fetch_accept;
-  logic        [   DECODER_W-1:0]                   lane_r;
+  // decoders and their offers
+  logic        [    DECODERS-1:0]                   open_r;
+  logic        [    DECODERS-1:0]                   open_nxt;
+  logic        [    DECODERS-1:0][FETCH_SLOT_W-1:0] open_slot_r;
+  logic        [    DECODERS-1:0]                   lane_push_ready;
+  logic        [    DECODERS-1:0]                   can_take;
+  logic        [  DECODER_IW-1:0]                   free_dec;
+  logic                                             pick;
+  logic        [    DECODERS-1:0]                   offer_r;
+  logic        [    DECODERS-1:0]                   offer_nxt;
+  logic        [    DECODERS-1:0]                   accept;
 
   // verdicts
-  logic        [    DECODERS-1:0]                   lane_push_ready;
   logic        [    DECODERS-1:0]                   lane_valid;
   logic        [    DECODERS-1:0][FETCH_SLOT_W-1:0] lane_slot;
   logic                                             res_take;
-  logic        [   DECODER_W-1:0]                   res_lane;
+  logic        [  DECODER_IW-1:0]                   res_lane;
   logic        [FETCH_SLOT_W-1:0]                   done_slot;
   // only the page checks of a verdict are looked at
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,17 +98,18 @@ module psb_resume_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             good;
 
-  // Slot picks
+  // Slot picks, from registered state only
   always_comb begin
     for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
       chan_busy[slot] = 1'b0;
       for (int other = 0; other < FETCH_SLOTS; other++) begin
-        if (valid_r[other] && issued_r[other] && addr_r[other].chan == addr_r[slot].chan) begin
+        if (streaming_r[other] && addr_r[other].chan == addr_r[slot].chan) begin
           chan_busy[slot] = 1'b1;
         end
       end
-      eligible[slot]  = valid_r[slot] && !issued_r[slot] && !chan_busy[slot];
-      in_flight[slot] = valid_r[slot] && issued_r[slot];
+      // the walk's own channel waits while the walk moves on
+      walk_chan[slot] = !i_walk_idle && addr_r[slot].chan == i_walk_chan;
+      eligible[slot]  = valid_r[slot] && !issued_r[slot] && !chan_busy[slot] && !walk_chan[slot];
       pending[slot]   = valid_r[slot] && seq_r[slot] == i_pending_seq;
       free[slot]      = !valid_r[slot];
     end
@@ -136,59 +125,38 @@ module psb_resume_fetch
   end
 
   always_comb begin
-    for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
-      other_chan[slot] = eligible[slot] && addr_r[slot].chan != addr_r[first].chan;
+    free_dec = '0;
+    for (int decoder = DECODERS - 1; decoder >= 0; decoder--) begin
+      if (can_take[decoder]) free_dec = DECODER_IW'(decoder);
     end
   end
 
-  assign any_eligible = eligible != '0;
-  assign second = other_chan != '0;
+  assign can_take = ~open_r & lane_push_ready;
+  assign pick = !i_drain && eligible != '0 && can_take != '0;
   assign o_pending = pending != '0;
   assign o_empty = valid_r == '0;
   assign o_push_ready = (free != '0) && !i_drain;
+  assign o_open = open_r;
 
-  // A group starts once the last one is done, with a page for every decoder
-  // on channels of their own. A lone page goes out only when the walk waits.
-  assign start = (in_flight == '0) && (group_left_r == '0) && !i_drain && any_eligible &&
-      (DECODERS == 1 || second || i_walk_idle);
-  assign fetch_valid = lock_fetch_r || (!i_drain && any_eligible && (group_left_r != '0 || start));
-  assign fetch_slot = lock_fetch_r ? shown_r : first;
-
-  // Port to fq. Whichever side is shown keeps the port until taken, and a
-  // group keeps it from the scan between its reads.
-  assign sel_fetch = lock_fetch_r || (!lock_scan_r && fetch_valid);
-  assign o_rreq_valid = i_rst_n && (sel_fetch || i_scan_valid);
-  assign o_rreq = sel_fetch ? '{addr: addr_r[fetch_slot], trailer_only: 1'b0} : i_scan_rreq;
-  assign o_scan_ready = !sel_fetch && i_rreq_ready;
-  assign accept = o_rreq_valid && i_rreq_ready;
-  assign fetch_accept = sel_fetch && i_rreq_ready;
-
+  // Offers, held until fq takes them
   always_comb begin
-    o_issue = '0;
-    o_issue[lane_r] = accept;
+    offer_nxt = offer_r & ~i_preq_ready;
+    if (pick) offer_nxt[free_dec] = 1'b1;
   end
 
-  assign o_issue_full = sel_fetch || !i_scan_rreq.trailer_only;
-  assign o_issue_seal = !sel_fetch && i_scan_seal;
-  assign o_issue_page = sel_fetch;
-
-  always_comb begin
-    group_left_nxt = group_left_r;
-    if (fetch_accept) begin
-      group_left_nxt = (group_left_r == '0) ? GROUP_W'(DECODERS - 1) : group_left_r - 1'b1;
-    end else if (!lock_fetch_r && !any_eligible) begin
-      group_left_nxt = '0;
-    end
-    if (i_drain) begin
-      group_left_nxt = '0;
-    end
+  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_offer
+    assign o_preq_valid[decoder] = i_rst_n && offer_r[decoder];
+    assign o_preq_addr[decoder]  = addr_r[open_slot_r[decoder]];
   end
+
+  assign accept  = o_preq_valid & i_preq_ready;
+  assign o_issue = accept;
 
   // Verdicts, one a cycle, lowest decoder first
   always_comb begin
     res_lane = '0;
     for (int lane = DECODERS - 1; lane >= 0; lane--) begin
-      if (i_res_valid[lane]) res_lane = DECODER_W'(lane);
+      if (i_res_valid[lane]) res_lane = DECODER_IW'(lane);
     end
   end
 
@@ -215,7 +183,7 @@ module psb_resume_fetch
   assign o_record_earlier = res.link_earlier;
   assign o_record_addr = addr_r[done_slot];
 
-  // Slots of each decoder's page reads, in issue order
+  // Slots of each decoder's page reads, in offer order
   for (genvar lane = 0; lane < DECODERS; lane++) begin : g_lane
     psb_fifo #(
         .WIDTH(FETCH_SLOT_W),
@@ -223,9 +191,9 @@ module psb_resume_fetch
     ) u_slots (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_push_valid(fetch_accept && lane_r == DECODER_W'(lane)),
+        .i_push_valid(pick && free_dec == DECODER_IW'(lane)),
         .o_push_ready(lane_push_ready[lane]),
-        .i_push_data (fetch_slot),
+        .i_push_data (first),
         .o_pop_valid (lane_valid[lane]),
         .i_pop_ready (o_res_ready[lane]),
         .o_pop_data  (lane_slot[lane]),
@@ -235,12 +203,23 @@ module psb_resume_fetch
     );
   end
 
-  // Slot state
+  // Slot and decoder state. A picked page is open from the pick, so its
+  // channel and decoder are taken before the offer is seen.
   always_comb begin
-    valid_nxt  = valid_r;
-    issued_nxt = issued_r;
-    if (fetch_accept) begin
-      issued_nxt[fetch_slot] = 1'b1;
+    valid_nxt     = valid_r;
+    issued_nxt    = issued_r;
+    streaming_nxt = streaming_r;
+    open_nxt      = open_r;
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      if (i_page_done[decoder]) begin
+        open_nxt[decoder] = 1'b0;
+        streaming_nxt[open_slot_r[decoder]] = 1'b0;
+      end
+    end
+    if (pick) begin
+      issued_nxt[first]    = 1'b1;
+      streaming_nxt[first] = 1'b1;
+      open_nxt[free_dec]   = 1'b1;
     end
     if (res_take) begin
       valid_nxt[done_slot]  = 1'b0;
@@ -250,12 +229,10 @@ module psb_resume_fetch
       valid_nxt[free_slot]  = 1'b1;
       issued_nxt[free_slot] = 1'b0;
     end
-    // a stop drops the pages not yet read, except one already shown to fq
+    // a stop drops the pages not yet offered
     if (i_drain) begin
       for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
-        if (!issued_nxt[slot] && !(lock_fetch_r && FETCH_SLOT_W'(slot) == shown_r)) begin
-          valid_nxt[slot] = 1'b0;
-        end
+        if (!issued_nxt[slot]) valid_nxt[slot] = 1'b0;
       end
     end
   end
@@ -267,64 +244,79 @@ module psb_resume_fetch
       type_r[free_slot] <= i_push_type;
       crc_r[free_slot]  <= i_push_crc;
     end
-    if (sel_fetch) begin
-      shown_r <= fetch_slot;
-    end
+    if (pick) open_slot_r[free_dec] <= first;
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r      <= '0;
-      issued_r     <= '0;
-      group_left_r <= '0;
-      lock_fetch_r <= 1'b0;
-      lock_scan_r  <= 1'b0;
-      lane_r       <= '0;
+      valid_r     <= '0;
+      issued_r    <= '0;
+      streaming_r <= '0;
+      open_r      <= '0;
+      offer_r     <= '0;
     end else begin
-      valid_r      <= valid_nxt;
-      issued_r     <= issued_nxt;
-      group_left_r <= group_left_nxt;
-      lock_fetch_r <= sel_fetch && !i_rreq_ready;
-      lock_scan_r  <= !sel_fetch && i_scan_valid && !i_rreq_ready;
-      if (accept) begin
-        lane_r <= (32'(lane_r) == DECODERS - 1) ? '0 : lane_r + 1'b1;
-      end
+      valid_r     <= valid_nxt;
+      issued_r    <= issued_nxt;
+      streaming_r <= streaming_nxt;
+      open_r      <= open_nxt;
+      offer_r     <= offer_nxt;
     end
   end
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !sel_fetch && (o_res_ready == '0 || i_res_valid != '0);
+    @(posedge i_clk) !i_rst_n |=> o_preq_valid == '0 && (o_res_ready == '0 || i_res_valid != '0);
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_resume_fetch read offered out of reset");
 
-  property p_rreq_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rreq_valid && !i_rreq_ready |=> o_rreq_valid &&
+  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_sva_port
+    a_preq_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_preq_valid[decoder] && !i_preq_ready[decoder] |=> o_preq_valid[decoder] &&
         $stable(
-        o_rreq
-    );
-  endproperty
-  a_rreq_held :
-  assert property (p_rreq_held)
-  else $error("psb_resume_fetch read request dropped or changed while waiting");
+        o_preq_addr[decoder]
+    ))
+    else $error("psb_resume_fetch page read request dropped or changed while waiting");
+  end
 
-  property p_lane_room;
-    @(posedge i_clk) disable iff (!i_rst_n) fetch_accept |-> lane_push_ready[lane_r];
+  // an offer only to a decoder whose last page read is closed
+  property p_offer_sound;
+    @(posedge i_clk) disable iff (!i_rst_n) (offer_r & ~open_r) == '0 && (o_preq_valid & ~$past(
+        o_preq_valid
+    ) & $past(
+        open_r
+    )) == '0;
   endproperty
-  a_lane_room :
-  assert property (p_lane_room)
-  else $error("psb_resume_fetch more page reads on a decoder than its queue holds");
+  a_offer_sound :
+  assert property (p_offer_sound)
+  else $error("psb_resume_fetch page read offered to a decoder with one open");
+
+  // A decoder without a page read never waits while a page could go to it
+  property p_decoder_fed;
+    @(posedge i_clk) disable iff (!i_rst_n) can_take != '0 && eligible != '0 && !i_drain |-> pick;
+  endproperty
+  a_decoder_fed :
+  assert property (p_decoder_fed)
+  else $error("psb_resume_fetch decoder left idle with a page read waiting");
 
   property p_verdict_known;
     @(posedge i_clk) disable iff (!i_rst_n) res_take |-> lane_valid[res_lane] &&
-        in_flight[done_slot];
+        issued_r[done_slot] && valid_r[done_slot];
   endproperty
   a_verdict_known :
   assert property (p_verdict_known)
   else $error("psb_resume_fetch page verdict with no page read on its decoder");
+
+  property p_done_known;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_page_done & ~open_r) == '0 &&
+        (i_page_done & offer_r) == '0;
+  endproperty
+  a_done_known :
+  assert property (p_done_known)
+  else $error("psb_resume_fetch page read done on a decoder with none taken by fq");
 
   // one copy of a sequence number at a time, so the first good copy wins
   property p_one_copy;
@@ -335,29 +327,32 @@ module psb_resume_fetch
   assert property (p_one_copy)
   else $error("psb_resume_fetch page %0d pushed while a copy is pending", i_push_seq);
 
+  // page reads open: one a decoder, one a channel
+  property p_open_matches;
+    @(posedge i_clk) disable iff (!i_rst_n) $countones(
+        streaming_r
+    ) == $countones(
+        open_r
+    ) && (streaming_r & ~issued_r) == '0;
+  endproperty
+  a_open_matches :
+  assert property (p_open_matches)
+  else $error("psb_resume_fetch open page reads and streaming slots disagree");
+
   property p_one_read_a_channel;
-    @(posedge i_clk) disable iff (!i_rst_n) fetch_accept && !lock_fetch_r |-> eligible[fetch_slot];
+    @(posedge i_clk) disable iff (!i_rst_n) pick |-> !chan_busy[first];
   endproperty
   a_one_read_a_channel :
   assert property (p_one_read_a_channel)
-  else $error("psb_resume_fetch page read on a channel that has one in flight");
+  else $error("psb_resume_fetch page read on a channel that has one open");
 
-  property p_decoders_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) $countones(
-        in_flight
-    ) <= DECODERS;
-  endproperty
-  a_decoders_bound :
-  assert property (p_decoders_bound)
-  else $error("psb_resume_fetch more page reads in flight than decoders");
-
-  // nothing new leaves once stopped
+  // nothing new once stopped
   property p_no_read_when_stopping;
-    @(posedge i_clk) disable iff (!i_rst_n) i_drain && fetch_accept |-> lock_fetch_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_drain |-> !pick;
   endproperty
   a_no_read_when_stopping :
   assert property (p_no_read_when_stopping)
-  else $error("psb_resume_fetch page read issued while stopping");
+  else $error("psb_resume_fetch page read picked while stopping");
 `endif
 
 endmodule

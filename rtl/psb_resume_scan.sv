@@ -55,16 +55,17 @@ module psb_resume_scan
     input  logic                 i_res_link_match,
 
     // page reads of pass 2
-    output logic       o_push,
-    input  logic       i_push_ready,
-    output logic [7:0] o_push_type,
-    input  logic       i_pending,
-    input  logic       i_fetch_empty,
-    output logic       o_walk_idle,
-    input  logic       i_page_record,
-    input  logic       i_page_count,
-    input  logic       i_page_conflict,
-    input  logic [4:0] i_page_chunk_fails,
+    output logic              o_push,
+    input  logic              i_push_ready,
+    output logic [       7:0] o_push_type,
+    input  logic              i_pending,
+    input  logic              i_fetch_empty,
+    output logic              o_walk_idle,
+    output logic [CHAN_W-1:0] o_walk_chan,
+    input  logic              i_page_record,
+    input  logic              i_page_count,
+    input  logic              i_page_conflict,
+    input  logic [       4:0] i_page_chunk_fails,
 
     // tables
     output logic                           o_list_read,
@@ -323,7 +324,8 @@ module psb_resume_scan
           rreq_valid_nxt = 1'b1;
           rreq_nxt = '{
               addr: '{chan: i_list_chan, die: i_list_die, block: i_list_block, page: '0},
-              trailer_only: 1'b1
+              trailer_only: 1'b1,
+              decoder: '0
           };
           state_nxt = S_READ;
         end else begin
@@ -384,7 +386,7 @@ module psb_resume_scan
         if (candidate_copy) begin
           tried_nxt      = tried_r + 1'b1;
           rreq_valid_nxt = 1'b1;
-          rreq_nxt       = '{addr: candidate_addr, trailer_only: 1'b0};
+          rreq_nxt       = '{addr: candidate_addr, trailer_only: 1'b0, decoder: '0};
           state_nxt      = S_READ;
         end else if (fallback_ok) begin
           below_nxt = 1'b1;
@@ -567,6 +569,7 @@ module psb_resume_scan
 
   // page wanted by the walk
   assign o_push_type = page_type_r;
+  assign o_walk_chan = chan_r;
   assign o_walk_idle = (phase_r == PH_PASS2) && (walk_wait_r ||
       (state_r == S_LIST_READ && entry_r == list_count_r));
 
