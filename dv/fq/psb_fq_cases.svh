@@ -20,8 +20,8 @@ function automatic bit wait_met(wait_e what);
     return plan_q.size() == 0 && !job_valid && dones_seen == jobs_accepted && active_jobs == 0;
     WAIT_IDLE: return fq_idle;
     WAIT_READS:
-    return rreq_q.size() == 0 && !rreq_valid && reads_delivered == reads_accepted &&
-        read_status_open == 0;
+    return rreq_q.size() == 0 && !rreq_valid && preq_q.size() == 0 && preq_valid == '0 &&
+        reads_delivered == reads_accepted && read_status_open == 0;
     WAIT_READ_IDLE: return read_idle;
     WAIT_WINDOW: return win_answers >= wait_target;
     default: return 1'b1;
@@ -334,13 +334,23 @@ task automatic resume_reads(int limit_reads, longint limit);
   for (int i = 0; i < 3; i++)
     keys.push_back(addr_key(below(CHANNELS), below(MAX_DIES), 4000 + i, below(8)));
   keys.shuffle();
+  // full reads on either port, trailer reads on the scan port
   foreach (keys[i]) begin
     request.addr = flash_addr_t'(keys[i]);
     request.trailer_only = chance(50);
-    rreq_q.push_back(request);
+    request.decoder = DECODER_W'(below(DECODERS));
+    if (!request.trailer_only && chance(50)) preq_q.push_back(request);
+    else rreq_q.push_back(request);
   end
   wait_for(WAIT_READS, limit);
   wait_for(WAIT_READ_IDLE, 64);
+  // the done pulse of the last status can come with the idle level
+  steps(2);
+  for (int k = 0; k < DECODERS; k++) begin
+    if (pages_done[k] != page_reads[k])
+      fail($sformatf("decoder %0d reported %0d page reads done of %0d", k, pages_done[k],
+                     page_reads[k]));
+  end
   mode = MODE_IDLE;
   steps(2);
 endtask
@@ -1175,7 +1185,9 @@ task automatic case_reset_traffic();
     for (int i = 0; i < 8 && i < keys.size(); i++) begin
       request.addr = flash_addr_t'(keys[i]);
       request.trailer_only = i % 3 == 0;
-      rreq_q.push_back(request);
+      request.decoder = DECODER_W'(i % DECODERS);
+      if (i % 3 == 1) preq_q.push_back(request);
+      else rreq_q.push_back(request);
     end
     start = cycle;
     first = reads_delivered;
@@ -1187,6 +1199,7 @@ task automatic case_reset_traffic();
     for (int i = 0; i < 6 && i < keys.size(); i++) begin
       request.addr = flash_addr_t'(keys[keys.size()-1-i]);
       request.trailer_only = i % 2 == 0;
+      request.decoder = DECODER_W'(i % DECODERS);
       rreq_q.push_back(request);
     end
     wait_for(WAIT_READS, 400_000);

@@ -149,13 +149,21 @@ function automatic void model_reset();
     prev_rd_job_hold[l] = 1'b0;
   end
   for (int k = 0; k < DECODERS; k++) begin
-    dec_q[k].delete();
+    full_q[k].delete();
+    trailer_q[k].delete();
+    kind_q[k].delete();
+    cw_open[k] = 1'b0;
+    cw_trailer[k] = 1'b0;
+    page_open[k] = 1'b0;
+    page_reads[k] = 0;
+    pages_done[k] = 0;
     prev_dec_hold[k] = 1'b0;
   end
   prev_done_hold = 1'b0;
-  dec_pointer = 0;
   rreq_q.delete();
   rreq_taken = 1'b0;
+  preq_q.delete();
+  for (int k = 0; k < DECODERS; k++) preq_taken[k] = 1'b0;
   reads_accepted = 0;
   reads_delivered = 0;
   read_status_open = 0;
@@ -187,7 +195,9 @@ function automatic void model_reset();
   fr_valid = '0;
   fr_last = '0;
   rreq_valid = 1'b0;
+  preq_valid = '0;
   dec_ready = '0;
+  dec_kind_ready = '0;
   win_valid = 1'b0;
 endfunction
 
@@ -277,7 +287,8 @@ endfunction
 function automatic void check_reset_outputs();
   if (job_ready || done_valid || lane_job_valid != '0 || rd_job_valid != '0 ||
       lane_pg_ready != '0 || fc_cmd_valid != '0 || fc_sts_ready != '0 || fw_valid != '0 ||
-      fr_ready != '0 || rreq_ready || dec_valid != '0 || win_ready || win_rvalid)
+      fr_ready != '0 || rreq_ready || preq_ready != '0 || dec_valid != '0 || dec_kind_valid != '0 ||
+      win_ready || win_rvalid)
     fail($sformatf(
          {
            "valid or ready high in reset: job_ready %b done %b lane_job %b rd_job %b ",
@@ -712,6 +723,12 @@ function automatic void accept_read(int chan, flash_cmd_t cmd);
   found = 1'b0;
   foreach (read_pending[chan][i]) begin
     if (read_pending[chan][i].addr == key && read_pending[chan][i].trailer_only == trailer_only) begin
+      stream_t stream;
+      stream = '{addr: key, trailer_only: trailer_only, beat: 0,
+                 request: read_pending[chan][i].request, page: read_pending[chan][i].page};
+      // a decoder's reads of one kind reach it in command order
+      if (trailer_only) trailer_q[read_pending[chan][i].decoder].push_back(stream);
+      else full_q[read_pending[chan][i].decoder].push_back(stream);
       read_pending[chan].delete(i);
       found = 1'b1;
       break;
@@ -889,36 +906,96 @@ function automatic void sample_read_data(int chan);
   sts_q[chan].push_back('{tag: op.tag, fail: 1'b0, die: op.die, is_read: 1'b1});
 endfunction
 
-function automatic void sample_read_request();
+function automatic void take_read_request(read_req_t request, bit page);
   int chan;
   int key;
-  if (!(rreq_valid && rreq_ready)) return;
-  rreq_taken = 1'b1;
-  void'(rreq_q.pop_front());
-  key  = int'(rreq.addr);
-  chan = int'(rreq.addr.chan);
-  dec_q[dec_pointer].push_back('{addr: key, trailer_only: rreq.trailer_only, beat: 0,
-                               request: reads_accepted});
+  key  = int'(request.addr);
+  chan = int'(request.addr.chan);
   if (chan < CHANNELS)
-    read_pending[chan].push_back('{addr: key, trailer_only: rreq.trailer_only});
+    read_pending[chan].push_back('{addr: key, trailer_only: request.trailer_only,
+                                   decoder: int'(request.decoder), request: reads_accepted,
+                                   page: page});
   req_open[reads_accepted] = cycle;
   read_status_open++;
   reads_accepted++;
-  dec_pointer = (dec_pointer + 1) % DECODERS;
+endfunction
+
+function automatic void sample_read_request();
+  if (rreq_valid && rreq_ready) begin
+    rreq_taken = 1'b1;
+    void'(rreq_q.pop_front());
+    take_read_request(rreq, 1'b0);
+  end
+  for (int k = 0; k < DECODERS; k++) begin
+    if (preq_valid[k] && preq_ready[k]) begin
+      read_req_t request;
+      preq_taken[k] = 1'b1;
+      if (page_open[k]) fail($sformatf("page read taken for decoder %0d, which has one open", k));
+      page_open[k] = 1'b1;
+      page_reads[k]++;
+      request = '{addr: preq_addr[k], trailer_only: 1'b0, decoder: DECODER_W'(k)};
+      take_read_request(request, 1'b1);
+    end
+  end
+endfunction
+
+// Kinds come with the first beat of their codeword or earlier
+function automatic void sample_kind(int index);
+  if (dec_kind_valid[index] && dec_kind_ready[index])
+    kind_q[index].push_back(dec_kind_trailer[index]);
+  if (page_done[index]) begin
+    if (!page_open[index]) fail($sformatf("page done on decoder %0d with none open", index));
+    page_open[index] = 1'b0;
+    pages_done[index]++;
+  end
+endfunction
+
+// Which of a decoder's reads of one kind goes first depends on when their
+// dies come free, so a read that starts is matched on its first beat among
+// those not started. Reads of the same content are interchangeable.
+function automatic int start_stream(stream_t queue[$], logic [BEAT_W-1:0] data);
+  foreach (queue[i]) begin
+    if (queue[i].beat == 0 &&
+        read_beat(queue[i].addr, queue[i].trailer_only ? TRAILER_FIRST : 0) == data)
+      return i;
+  end
+  return -1;
 endfunction
 
 function automatic void sample_decoder(int index);
   stream_t stream;
   int beat;
   int length;
+  int position;
   bit last;
   bit short_cw;
   if (!(dec_valid[index] && dec_ready[index])) return;
-  if (dec_q[index].size() == 0) begin
-    fail($sformatf("decoder %0d data with no request routed to it", index));
+  if (!cw_open[index]) begin
+    if (kind_q[index].size() == 0) begin
+      fail($sformatf("decoder %0d codeword with no kind reported", index));
+      return;
+    end
+    cw_trailer[index] = kind_q[index].pop_front();
+    cw_open[index] = 1'b1;
+  end
+
+  // the read under way of that kind, or one that starts now
+  position = -1;
+  if (cw_trailer[index]) begin
+    foreach (trailer_q[index][i]) if (trailer_q[index][i].beat != 0) position = i;
+    if (position < 0) position = start_stream(trailer_q[index], dec_data[index]);
+  end else begin
+    foreach (full_q[index][i]) if (full_q[index][i].beat != 0) position = i;
+    if (position < 0) position = start_stream(full_q[index], dec_data[index]);
+  end
+  if (position < 0) begin
+    fail($sformatf("decoder %0d %s codeword %h matches no read routed to it", index,
+                   cw_trailer[index] ? "trailer" : "full", dec_data[index]));
+    cw_open[index] = !dec_last[index];
     return;
   end
-  stream = dec_q[index][0];
+
+  stream = cw_trailer[index] ? trailer_q[index][position] : full_q[index][position];
   beat = stream.trailer_only ? TRAILER_FIRST + stream.beat : stream.beat;
   length = stream.trailer_only ? TRAILER_BEATS : PAGE_BEATS;
   short_cw = beat >= TRAILER_FIRST;
@@ -950,11 +1027,14 @@ function automatic void sample_decoder(int index);
          ));
   stream.beat++;
   seen_decoder_beats++;
+  if (last) cw_open[index] = 1'b0;
   if (stream.beat < length) begin
-    dec_q[index][0] = stream;
+    if (cw_trailer[index]) trailer_q[index][position] = stream;
+    else full_q[index][position] = stream;
     return;
   end
-  void'(dec_q[index].pop_front());
+  if (cw_trailer[index]) trailer_q[index].delete(position);
+  else full_q[index].delete(position);
   req_open.delete(stream.request);
   reads_delivered++;
 endfunction
@@ -1089,6 +1169,7 @@ function automatic void sample ();
   for (int c = 0; c < CHANNELS; c++) sample_program_data(c);
   for (int c = 0; c < CHANNELS; c++) sample_read_data(c);
   sample_read_request();
+  for (int k = 0; k < DECODERS; k++) sample_kind(k);
   for (int k = 0; k < DECODERS; k++) sample_decoder(k);
   advance_dies();
   check_holds();
@@ -1129,12 +1210,26 @@ function automatic void drive_channels();
 endfunction
 
 function automatic void drive_read_request();
-  if (rreq_valid && !rreq_taken) return;
-  rreq_valid = 1'b0;
-  rreq_taken = 1'b0;
-  if (rreq_q.size() != 0 && chance(pct_rreq)) begin
-    rreq_valid = 1'b1;
-    rreq = rreq_q[0];
+  if (!(rreq_valid && !rreq_taken)) begin
+    rreq_valid = 1'b0;
+    rreq_taken = 1'b0;
+    if (rreq_q.size() != 0 && chance(pct_rreq)) begin
+      rreq_valid = 1'b1;
+      rreq = rreq_q[0];
+    end
+  end
+
+  // a page read goes to a decoder with none open, as resume sends them
+  for (int k = 0; k < DECODERS; k++) begin
+    if (preq_valid[k] && !preq_taken[k]) continue;
+    preq_valid[k] = 1'b0;
+    preq_taken[k] = 1'b0;
+    if (preq_q.size() != 0 && !page_open[k] && chance(pct_rreq)) begin
+      read_req_t request;
+      request = preq_q.pop_front();
+      preq_valid[k] = 1'b1;
+      preq_addr[k]  = request.addr;
+    end
   end
 endfunction
 
@@ -1150,7 +1245,9 @@ function automatic void drive();
     fw_ready = '0;
     fr_valid = '0;
     rreq_valid = 1'b0;
+    preq_valid = '0;
     dec_ready = '0;
+    dec_kind_ready = '0;
     win_valid = 1'b0;
     return;
   end
@@ -1161,4 +1258,5 @@ function automatic void drive();
   drive_channels();
   drive_read_request();
   for (int k = 0; k < DECODERS; k++) dec_ready[k] = chance(pct_dec);
+  dec_kind_ready = '1;
 endfunction

@@ -55,11 +55,15 @@ package psb_fq_tb_pkg;
     bit trailer_only;
     int beat;
     int request;
+    bit page;
   } stream_t;
 
   typedef struct {
     int addr;
     bit trailer_only;
+    int decoder;
+    int request;
+    bit page;
   } read_pending_t;
 
   typedef struct {

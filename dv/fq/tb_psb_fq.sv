@@ -71,12 +71,19 @@ module tb_psb_fq #(
   logic                                    rreq_valid = 1'b0;
   logic                                    rreq_ready;
   read_req_t                               rreq = '0;
+  logic        [  DECODERS-1:0]            preq_valid = '0;
+  logic        [  DECODERS-1:0]            preq_ready;
+  flash_addr_t [  DECODERS-1:0]            preq_addr = '0;
   logic                                    read_idle;
   logic       [  DECODERS-1:0]             dec_valid;
   logic       [  DECODERS-1:0]             dec_ready = '0;
   logic       [  DECODERS-1:0][BEAT_W-1:0] dec_data;
   logic       [  DECODERS-1:0]             dec_last;
   logic       [  DECODERS-1:0]             dec_short;
+  logic       [  DECODERS-1:0]             dec_kind_valid;
+  logic       [  DECODERS-1:0]             dec_kind_ready = '0;
+  logic       [  DECODERS-1:0]             dec_kind_trailer;
+  logic       [  DECODERS-1:0]             page_done;
   logic                                    win_valid = 1'b0;
   logic                                    win_ready;
   logic                                    win_write = 1'b0;
@@ -138,12 +145,19 @@ module tb_psb_fq #(
       .i_rreq_valid    (rreq_valid),
       .o_rreq_ready    (rreq_ready),
       .i_rreq          (rreq),
+      .i_preq_valid    (preq_valid),
+      .o_preq_ready    (preq_ready),
+      .i_preq_addr     (preq_addr),
       .o_read_idle     (read_idle),
       .o_dec_cw_valid  (dec_valid),
       .i_dec_cw_ready  (dec_ready),
       .o_dec_cw_data   (dec_data),
       .o_dec_cw_last   (dec_last),
       .o_dec_cw_short  (dec_short),
+      .o_dec_kind_valid(dec_kind_valid),
+      .i_dec_kind_ready(dec_kind_ready),
+      .o_dec_kind_trailer(dec_kind_trailer),
+      .o_page_done     (page_done),
       .i_win_valid     (win_valid),
       .o_win_ready     (win_ready),
       .i_win_write     (win_write),
@@ -290,10 +304,20 @@ module tb_psb_fq #(
   bit            lane_taken             [    LANES];
 
   // Read path
-  stream_t       dec_q                  [ DECODERS] [       $];
-  int            dec_pointer;
+  // Per decoder its full and trailer reads in command order, the kinds fq
+  // reported, and whether a codeword is under way
+  stream_t       full_q                 [ DECODERS] [       $];
+  stream_t       trailer_q              [ DECODERS] [       $];
+  bit            kind_q                 [ DECODERS] [       $];
+  bit            cw_open                [ DECODERS];
+  bit            cw_trailer             [ DECODERS];
+  bit            page_open              [ DECODERS];
+  int            page_reads             [ DECODERS];
+  int            pages_done             [ DECODERS];
   read_req_t     rreq_q                 [        $];
   bit            rreq_taken;
+  read_req_t     preq_q                 [        $];
+  bit            preq_taken             [ DECODERS];
   int            reads_accepted;
   int            reads_delivered;
   int            read_status_open;

@@ -100,6 +100,7 @@ task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit
   model_resume expected;
   longint unsigned start;
   longint unsigned one_decoder;
+  longint unsigned pass2_one;
   int reads;
   if (list.size() > 256) tb_fail("scan list longer than the 256 entries of the scan window");
   expected = psb_model::predict_resume(store, list, resume_config());
@@ -113,6 +114,7 @@ task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit
              ));
   reads = full_reads_issued;
   full_reads_most = 0;
+  clear_pass2_watch();
   start = cycle;
   start_resume();
   wait_resume_end(3000000);
@@ -121,9 +123,23 @@ task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit
   $display(
       "[%0d] resume: %0d full page reads in %0d cycles, at most %0d at once, one decoder needs at least %0d",
       cycle, reads, cycle - start, full_reads_most, one_decoder);
+  pass2_one = longint'(pass2_full_reads) * CHUNKS * (CHUNK_BITS / 32);
+  $display(
+      "[%0d] resume pass 2: %0d full page reads in %0d cycles, one decoder needs at least %0d (%.2f times as long)",
+      cycle, pass2_full_reads, pass2_cycles, pass2_one,
+      pass2_cycles == 0 ? 0.0 : real'(pass2_one) / real'(pass2_cycles));
+  for (int decoder = 0; decoder < RESUME_DECODERS; decoder++)
+    $display("[%0d] resume pass 2: decoder %0d took %0d page reads, busy %.1f%% of the pass",
+             cycle, decoder, pass2_page_reads[decoder],
+             pass2_cycles == 0 ? 0.0 :
+             100.0 * real'(pass2_open_cycles[decoder]) / real'(pass2_cycles));
+  $display("[%0d] resume pass 2: longest wait of a free decoder with a page on a free channel %0d cycles (limit %0d), %0d waits for an earlier copy's verdict",
+           cycle, decoder_idle_most, DECODER_IDLE_LIMIT, copy_waits);
   $display("[%0d] resume counters from the model: %p", cycle, expected.counter);
   if (both_decoders && cycle - start >= one_decoder)
     tb_error("resume took as long as one decoder alone would");
+  if (both_decoders && pass2_cycles >= pass2_one)
+    tb_error("pass 2 took as long as one decoder alone would");
   check_resume(expected);
   check_resume_word(expected);
 endtask
@@ -728,4 +744,155 @@ task automatic test_large_read_turns();
   if (stalls != TURN_STALLS)
     tb_error($sformatf("%0d of the %0d stalls were made", stalls, TURN_STALLS));
   check_against_model(entries, dump);
+endtask
+
+// The dump that the resume-on-both-decoders tests start from: generation 5
+// with 128 entries, a preloaded generation 4 and the pool blocks to scan
+task automatic large_resume_setup(ref scan_block_t pool_list[$], ref model_dump dump);
+  int used[$];
+  model_entry_t entries[$];
+  longint unsigned cycles;
+  bit [26:0] previous[int];
+  large_setup(5);
+  start_armed();
+  write_entries(128, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  fault_until_sealed(2000000, cycles);
+  check_against_model(entries, dump);
+  pool_list.delete();
+  preload_previous(cfg.generation - 1, pool_list, previous);
+  pool_scan(pool_list);
+endtask
+
+// Resume until both decoders have a page read open in pass 2
+task automatic resume_until_both_busy();
+  longint unsigned start;
+  clear_pass2_watch();
+  start_resume();
+  start = cycle;
+  while (u_dut.u_top.u_resume.u_fetch.open_r != '1) begin
+    @(posedge clk);
+    if (cycle - start > 2000000) tb_fail("the decoders never had a page read open together");
+  end
+  $display("[%0d] both decoders have a page read open, %0d cycles into the scan", cycle,
+           cycle - start);
+endtask
+
+// Copy of a page in block block of die 3 on a channel, with errors in one chunk
+function automatic bit [26:0] place_copy_at(bit [26:0] from, int chan, int block, int page,
+                                            int chunk, int errors);
+  bit [26:0] addr;
+  addr = flash_addr(chan, 3, block, page);
+  store.pages[addr] = store.pages[from];
+  store_state[addr] = PS_PRELOADED;
+  damage(addr, chunk, errors);
+  return addr;
+endfunction
+
+// Copies just ahead of their pages. For pages 0 to 7 a block right before
+// the original's block in the scan holds a failing copy of the page and a
+// passing copy of the page eight on, so the walk reaches originals while an
+// earlier copy still holds its slot. The last entry of the scan holds the
+// only passing copy of page 16.
+task automatic test_large_resume_copies();
+  model_dump dump;
+  scan_block_t pool_list[$];
+  bit [26:0] by_seq[int][$];
+  int ahead[int][$];
+  int last_chan;
+
+  large_resume_setup(pool_list, dump);
+  find_pages(cfg.generation, by_seq);
+  if (dump.n < 18) tb_fail($sformatf("the dump has %0d pages, 18 needed", dump.n));
+  for (int seq = 0; seq < 8; seq++) begin
+    bit [26:0] original;
+    int chan;
+    original = by_seq[seq][0];
+    chan = (int'(original[26:23]) + 1) % CHANNELS;
+    void'(place_copy_at(original, chan, COPY_BLOCK + seq, 0, seq % CHUNKS, BCH_T + 8));
+    void'(place_copy_at(by_seq[seq+8][0], chan, COPY_BLOCK + seq, 1, (seq + 3) % CHUNKS, BCH_T));
+    ahead[int'(original[26:9])].push_back(seq);
+  end
+
+  scan.delete();
+  foreach (pool_list[index]) begin
+    bit [17:0] key;
+    key = {4'(pool_list[index].chan), 2'(pool_list[index].die), 12'(pool_list[index].block)};
+    if (ahead.exists(int'(key))) begin
+      foreach (ahead[int'(key)][copy]) begin
+        bit [26:0] original;
+        original = by_seq[ahead[int'(key)][copy]][0];
+        scan.push_back('{(int'(original[26:23]) + 1) % CHANNELS, 3,
+                         COPY_BLOCK + ahead[int'(key)][copy]});
+      end
+    end
+    scan.push_back(pool_list[index]);
+  end
+  if (scan.size() != pool_list.size() + 8) tb_error("a copy block found no place in the scan");
+
+  // page 16 fails in place and passes only in the last entry
+  last_chan = (int'(by_seq[16][0][26:23]) + 5) % CHANNELS;
+  void'(place_copy_at(by_seq[16][0], last_chan, COPY_BLOCK + 20, 0, 2, BCH_T));
+  damage(by_seq[16][0], 4, 40);
+  scan.push_back('{last_chan, 3, COPY_BLOCK + 20});
+
+  restart_for_resume(scan);
+  large_resume(scan, 1, 0);
+  if (copy_waits == 0) tb_error("the walk never waited for the verdict of an earlier copy");
+endtask
+
+// A fault with both decoders busy stops the scan. No read is commanded once
+// the mode is back in IDLE, and a later RESUME finds the dump.
+task automatic test_large_resume_stop();
+  model_dump dump;
+  scan_block_t pool_list[$];
+  int count;
+  int late_reads;
+  bit [31:0] value;
+
+  large_resume_setup(pool_list, dump);
+  scan = pool_list;
+  restart_for_resume(scan);
+  resume_until_both_busy();
+  u_pmic.power_fail(2'b01);
+  while (!fault_seen) @(posedge clk);
+  wait_resume_end(400000);
+  u_apb.read(REG_RESUME_STATUS, value);
+  if (value[1:0] != 2'd3) tb_error($sformatf("RESUME_STATUS %h after the stop", value));
+  read_event_count(EV_RESUME_STOPPED, count);
+  if (count != 1) tb_error($sformatf("RESUME_STOPPED count %0d", count));
+  if (!u_dut.u_top.fq_read_idle) tb_error("fq still has resume reads after the stop");
+
+  late_reads = 0;
+  repeat (20000) begin
+    @(posedge clk);
+    for (int chan = 0; chan < CHANNELS; chan++)
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM)
+        late_reads++;
+  end
+  if (late_reads != 0) tb_error($sformatf("%0d reads commanded after the stop", late_reads));
+
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  fault_seen = 0;
+  large_resume(scan, 1, 0);
+endtask
+
+// A reset with both decoders busy, an access in the first cycle after it,
+// then a full RESUME
+task automatic test_large_resume_reset();
+  model_dump dump;
+  scan_block_t pool_list[$];
+
+  large_resume_setup(pool_list, dump);
+  scan = pool_list;
+  restart_for_resume(scan);
+  resume_until_both_busy();
+  first_cycle_access();
+  u_apb.expect_read(REG_STATUS, 32'h0, 32'hF);
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  load_scan(scan);
+  large_resume(scan, 1, 0);
 endtask

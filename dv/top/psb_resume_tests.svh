@@ -2,6 +2,104 @@
 
 scan_block_t scan[$];
 
+// Pass 2 watch. Per decoder we count the cycles with a page read open, and
+// the cycles in a row it goes without one while a page waits in a fetch slot
+// whose channel has no read between command and status at the ports and is
+// not held back as the walk's channel. More than DECODER_IDLE_LIMIT of those
+// is an error in any test. We also count the times the walk waited for the
+// verdict of an earlier copy. The figures cover every pass 2 since the last
+// clear_pass2_watch.
+`ifdef PSB_LARGE
+localparam int RESUME_DECODERS = 2;
+`else
+localparam int RESUME_DECODERS = 1;
+`endif
+localparam int DECODER_IDLE_LIMIT = 64;
+localparam int PASS2_PHASE = 2;
+localparam int FETCH_SLOTS_SEEN = 8;
+
+int chan_reads_open[MAX_CHANNELS];
+longint unsigned pass2_cycles;
+int pass2_full_reads;
+longint unsigned pass2_open_cycles[RESUME_DECODERS];
+int pass2_page_reads[RESUME_DECODERS];
+int decoder_idle_run[RESUME_DECODERS];
+int decoder_idle_most;
+bit decoder_idle_reported;
+int copy_waits;
+bit copy_wait_seen;
+
+function automatic void clear_pass2_watch();
+  pass2_cycles = 0;
+  pass2_full_reads = 0;
+  decoder_idle_most = 0;
+  copy_waits = 0;
+  for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
+    pass2_open_cycles[decoder] = 0;
+    pass2_page_reads[decoder] = 0;
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int chan = 0; chan < MAX_CHANNELS; chan++) chan_reads_open[chan] = 0;
+    for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) decoder_idle_run[decoder] = 0;
+  end else begin
+    bit in_pass2;
+    bit page_waits;
+    bit copy_wait;
+    in_pass2 = int'(u_dut.u_top.u_resume.u_scan.phase_r) == PASS2_PHASE &&
+        u_dut.u_top.u_resume.u_scan.o_busy && !u_dut.u_top.u_resume.u_scan.o_drain;
+
+    // a page in a slot that could go to a free decoder
+    page_waits = 0;
+    for (int slot = 0; slot < FETCH_SLOTS_SEEN; slot++) begin
+      int chan;
+      chan = int'(u_dut.u_top.u_resume.u_fetch.addr_r[slot].chan);
+      if (u_dut.u_top.u_resume.u_fetch.valid_r[slot] &&
+          !u_dut.u_top.u_resume.u_fetch.issued_r[slot] && chan_reads_open[chan] == 0 &&
+          (u_dut.u_top.u_resume.walk_idle || chan != int'(u_dut.u_top.u_resume.walk_chan)))
+        page_waits = 1;
+    end
+
+    if (in_pass2) pass2_cycles++;
+    copy_wait = in_pass2 && u_dut.u_top.u_resume.u_scan.walk_wait_r &&
+        u_dut.u_top.u_resume.pending;
+    if (copy_wait && !copy_wait_seen) copy_waits++;
+    copy_wait_seen = copy_wait;
+    for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
+      bit open;
+      open = u_dut.u_top.u_resume.u_fetch.open_r[decoder];
+      if (in_pass2 && open) pass2_open_cycles[decoder]++;
+      if (in_pass2 && u_dut.u_top.u_resume.u_fetch.o_issue[decoder])
+        pass2_page_reads[decoder]++;
+      if (in_pass2 && !open && page_waits) decoder_idle_run[decoder]++;
+      else decoder_idle_run[decoder] = 0;
+      if (decoder_idle_run[decoder] > decoder_idle_most)
+        decoder_idle_most = decoder_idle_run[decoder];
+      if (decoder_idle_run[decoder] > DECODER_IDLE_LIMIT && !decoder_idle_reported) begin
+        decoder_idle_reported = 1;
+        tb_error($sformatf(
+                 "decoder %0d without a page read for %0d cycles while a page waits on a free channel",
+                 decoder,
+                 decoder_idle_run[decoder]
+                 ));
+      end
+    end
+
+    // reads at the ports, from command to status
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (fc_sts_valid[chan] && fc_sts_ready[chan] && fc_sts[chan].tag[FTAG_W-1] &&
+          chan_reads_open[chan] != 0)
+        chan_reads_open[chan]--;
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
+        chan_reads_open[chan]++;
+        if (in_pass2 && fc_cmd[chan].op == FOP_READ_PAGE) pass2_full_reads++;
+      end
+    end
+  end
+end
+
 function automatic resume_cfg_t resume_config();
   return
   '{

@@ -639,6 +639,9 @@ module tb_psb_top;
       "large_dram_errors",
       "large_reset_dump",
       "large_read_turns",
+      "large_resume_copies",
+      "large_resume_stop",
+      "large_resume_reset",
       "health",
       "health_fault",
       "health_reset",
@@ -718,6 +721,9 @@ module tb_psb_top;
   `PSB_TEST(large_dram_errors)
   `PSB_TEST(large_reset_dump)
   `PSB_TEST(large_read_turns)
+  `PSB_TEST(large_resume_copies)
+  `PSB_TEST(large_resume_stop)
+  `PSB_TEST(large_resume_reset)
   `PSB_TEST(health)
   `PSB_TEST(health_fault)
   `PSB_TEST(health_reset)
