@@ -372,7 +372,8 @@ def closing(code, open_at):
 
 
 def selected(old, new, number):
-    """One statement or if head that acts as new while row number is selected."""
+    """One statement, if head or loop head that acts as new while row number is
+    selected."""
     pick = f"({SELECT} == {number})"
     head = re.match(r"((?:end\s+)?(?:else\s+)?if\s*)\(", old)
     if head:
@@ -387,6 +388,20 @@ def selected(old, new, number):
         if old_cond == new_cond:
             return f"{head[1]}({old_cond}) " + selected(old_rest.strip(), new_rest.strip(), number)
         raise ValueError(f"fault in two places: {old} / {new}")
+    loop = re.match(r"for\s*\(", old)
+    if loop:
+        other = re.match(r"for\s*\(", new)
+        if not other:
+            raise ValueError(f"loop heads differ: {old} / {new}")
+        old_end, new_end = closing(old, loop.end() - 1), closing(new, other.end() - 1)
+        old_parts = old[loop.end():old_end].split(";")
+        new_parts = new[other.end():new_end].split(";")
+        if (len(old_parts) != 3 or len(new_parts) != 3 or old[old_end:] != new[new_end:]
+                or [part.strip() for part in old_parts[::2]]
+                != [part.strip() for part in new_parts[::2]]):
+            raise ValueError(f"loop fault outside its condition: {old} / {new}")
+        init, cond, step = (part.strip() for part in old_parts)
+        return f"for ({init}; {pick} ? ({new_parts[1].strip()}) : ({cond}); {step}{old[old_end:]}"
     shape = r"(assign\s+)?(.+?)\s*(<=|=)(?!=)\s*(.*);$"
     old_parts, new_parts = re.match(shape, old), re.match(shape, new)
     if not old_parts or not new_parts or old_parts.group(1, 2, 3) != new_parts.group(1, 2, 3):
