@@ -415,7 +415,7 @@ Pass 2 reads on both decoders
        slot, and pass 2 ends only when no slot is held.
      - top ``large_resume_copies`` (failing and passing copies just ahead
        of their pages, the only passing copy in the last entry)
-     - pending
+     - passes
    * - 37
      - The pages of one scan list entry sit on one channel, and page reads
        of one channel go one at a time. A dump whose blocks hold many pages
@@ -443,7 +443,7 @@ Pass 2 reads on both decoders
      - Stated as a limit. Each decoder's next page is picked as soon as the
        last one's status is in, and ``large_resume`` prints the busy fraction.
      - top ``large_resume``
-     - pending
+     - passes
    * - 40
      - A page read whose status comes late blocks fq's one page holding
        register with the next page for its die, so the other decoder waits
@@ -454,7 +454,7 @@ Pass 2 reads on both decoders
        and a running scan first meet.
      - the 64-cycle watch of every top-level test, ``a_decoder_fed`` in
        ``psb_resume_fetch``
-     - pending
+     - passes
    * - 41
      - After a stop, a page read held in fq behind a late status is
        commanded once the channels and decoders look empty and the mode is
@@ -465,7 +465,7 @@ Pass 2 reads on both decoders
        the decoders and checkers are empty.
      - top ``large_resume_stop`` (fault with both decoders busy, no read
        command after the stop, then a full RESUME)
-     - pending
+     - passes
    * - 42
      - A program or read in flight at a reset can return its status or
        beats after it, and a later resume read with the same tag takes them
@@ -476,7 +476,7 @@ Pass 2 reads on both decoders
        queues at reset.
      - top ``large_resume_reset`` (reset with both decoders busy, then a
        full RESUME), ``large_reset_dump``, ``power_cut_short``
-     - pending
+     - passes
    * - 43
      - Several rules were open to two readings: the scan read's decoder
        pointer at RESUME, a full read still inside a decoder while the next

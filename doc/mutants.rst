@@ -54,15 +54,21 @@ m27   ``psb_seq.sv``         the command capture in ``psb_seq_cmd.sv`` is
 Four rows were followed to the place where their unchanged line is now,
 with the same statement around it. These are the same lines, not new draws.
 Row m28 moved with the record register to ``psb_ckpt_fill.sv`` (line 123).
-Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 373 and 386)
-and m16 in ``psb_fq.sv`` (now line 336), but their text is on several lines
+Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 375 and 388)
+and m16 in ``psb_fq.sv`` (now line 350), but their text is on several lines
 of the file, so the script could not find them by text alone and their line
-numbers were updated.
+numbers were updated, the last time when resume and fq gained the page read
+ports of each decoder.
 
 All three lost rows were control rows, so three control rows (m31 to m33)
 were drawn with seed 2027 and ``draw --add --kind control --count 3``. The
 ``--kind`` option walks the same shuffled list but keeps only lines of the
 given kind. The table again holds 30 rows, 15 of each kind.
+
+When the read path of fq was reworked so that both decoders can take page
+reads at once, the line of m09 (the channel pop of a decoder's single read
+queue) was gone, and m09 left the table. One control row, m34, was drawn in
+its place with seed 2028 and ``draw --add --kind control --count 1``.
 
 The test of a row is chosen by unit. The bchenc, bchdec and wcq rows use the
 unit's own testbench. Every other unit uses the top-level test that exercises
@@ -73,8 +79,6 @@ Row m13 was moved to ``top-regs_cases`` once that test existed, because no
 other test writes an out-of-range ``PAGES_PER_BLOCK``, row m07 to
 ``top-one_channel``, the only test with a disabled channel, and row m23 to
 ``top-resume_stop``, the only test with a power fault during a resume.
-Row m09, in the read path of fq, was moved to ``top-resume_damage``, because
-``top-all_classes`` never reads the flash.
 
 Candidate lines
 ---------------
@@ -176,7 +180,8 @@ sharing the machine). The builds and the runs with no row selected took
 708 s, and the row runs 1,365 s together (273 s the longest). All 27 rows
 that run were killed, m03 is equivalent and m28 and m33 are waived. An
 earlier run, before ``top-large_read_turns`` existed, killed the same rows
-except m12, which survived ``top-dram_error``.
+except m12, which survived ``top-dram_error``. Both runs came before m09
+left the table, and m34 has not been run yet.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -199,20 +204,19 @@ In the table, ``Line`` is where the script finds the line today.
 Row   Unit    File                     Line  Kind     Test                 Result
 ===== ======= ======================== ===== ======== ==================== ===================
 m01   wcq     psb_wcq.sv               206   control  test-wcq             killed
-m02   resume  psb_resume_scan.sv       373   data     top-resume_damage    killed
-m03   resume  psb_resume_scan.sv       500   data     top-resume_damage    equivalent (eqy)
+m02   resume  psb_resume_scan.sv       375   data     top-resume_damage    killed
+m03   resume  psb_resume_scan.sv       502   data     top-resume_damage    equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump       killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            91    data     top-one_channel      killed
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes      killed
-m09   fq      psb_fq_read.sv           186   control  top-resume_damage    killed
 m10   fq      psb_fq_pool.sv           187   data     top-all_classes      killed
-m11   fq      psb_fq_read.sv           120   data     top-all_classes      killed
+m11   fq      psb_fq_read.sv           198   data     top-all_classes      killed
 m12   rdma    psb_rdma.sv              432   data     top-large_read_turns killed
 m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed
 m14   resume  psb_resume_table.sv      320   data     top-resume_damage    killed
 m15   rdma    psb_rdma.sv              220   control  top-dram_error       killed
-m16   fq      psb_fq.sv                336   control  top-all_classes      killed
+m16   fq      psb_fq.sv                350   control  top-all_classes      killed
 m18   rdma    psb_rdma.sv              412   data     top-dram_error       killed
 m19   resume  psb_resume_table.sv      135   control  top-resume_damage    killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes      killed
@@ -224,10 +228,11 @@ m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          kille
 m26   regs    psb_regs.sv              477   control  top-smoke_dump       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
 m29   regs    psb_regs_event.sv        89    control  top-smoke_dump       killed
-m30   resume  psb_resume_scan.sv       386   control  top-resume_damage    killed
+m30   resume  psb_resume_scan.sv       388   control  top-resume_damage    killed
 m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency    killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
+m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    not run yet
 ===== ======= ======================== ===== ======== ==================== ===================
 
 Row m16 keeps the status hold register set after its release, and
@@ -246,9 +251,6 @@ journal end down instead of up. ``top-all_classes`` ends its journal at
 0x1A00, which is not a whole KiB, and its payload check against the model
 fails.
 
-Row m09 never pops a channel's read queue after the last beat of a read. It
-passed ``top-all_classes``, which does no reads. On the same build
-``top-resume_damage`` stopped at its cycle watchdog, so that is its test now.
 Row m11 lets the read path take a status word that is not valid, and the
 ``a_status_known`` assertion in ``psb_fq_read`` fires.
 
@@ -292,6 +294,16 @@ use, behaves as if it read 0, so the count does not change. On the m33 build
 ``top-log_irq`` all passed, as on the clean build, and Verilator's lint run
 on ``psb_regs_log`` gives no warning for the select. No equivalence check
 was run on this row. No waivers are left.
+
+Row m34 has not been run. It changes the head of the loop in
+``psb_resume_fetch`` that picks the first waiting page and the first free
+slot, so that slot 0 is never the loop's pick. The runner placed only
+assignments and ``if`` heads behind its select and stopped on this loop head,
+so it now also places a loop's condition there. The fault changes which of
+several waiting pages or free slots is taken first when slot 0 is one of
+them, and the specification leaves that order free, so the row is likely to
+survive every test. It will then need an equivalence argument or a test of
+its own.
 
 Continuous integration
 ----------------------

@@ -36,7 +36,7 @@ manifest.
 | Round-robin striping over channels and dies, in-flight table, retargets, reserve blocks, resume reads | `psb_fq` |
 | Data, journal, bitmap and seal pages, 3-bit entry status, seal built only when nothing is outstanding | `psb_ckpt` |
 | Odd syndromes, inversionless Berlekamp-Massey, 32-parallel Chien search, three chunk buffers | `psb_bchdec` |
-| Two-pass resume scan with seal copies, fallback and manifest | `psb_resume` |
+| Two-pass resume scan with seal copies, fallback and manifest, pass 2 page reads on both decoders at once with trailer reads between their codewords | `psb_resume`, `psb_fq_read` |
 | Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, room and link limits | `psb_seq_chain`, `psb_ckpt_chain` |
 | Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
 | Resume through the chain's links, fall-back by one generation, newest generation seen in `RESUME_NEWEST` | `psb_resume` |
@@ -109,7 +109,7 @@ fixed seeds that target uses.
 | Small dump, 40 entries (16 pages) | none | sealed 42,510 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
-| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | 61 full reads in 210,992 cycles against at least 256,688 for one decoder, two reads open at once | `top-large_resume` |
+| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose older generation sits in three blocks of seven pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
@@ -120,11 +120,13 @@ fixed seeds that target uses.
 | Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.0% (3,907 of 3,947), branches 97.9% (1,280 of 1,308), both SVA cover properties hit, 47 runs of 45 test targets all passing | `make coverage` |
-| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run | `mutants` |
+| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run before m09 left the table. m34, drawn in its place, has not been run | `mutants` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
-The `make synth` figures come from one run on the RTL of this README. The slacks come from an ideal clock and no wire load, and
+The `make synth` figures come from one run on the RTL before the pass 2
+read rework in `psb_resume` and `psb_fq_read`, which has not been through
+`make synth` yet. The slacks come from an ideal clock and no wire load, and
 leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
 uses as it is.
@@ -135,8 +137,9 @@ uses as it is.
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
-| Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
+| Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The dumps of the tests hold one page a block |
+| Mutant m34 | drawn in place of m09, whose line went with the pass 2 read rework, and not run yet. It only changes which waiting page goes first, an order the specification leaves free, so it is likely to survive and will need an argument or a test (`doc/mutants.rst`) |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
-| Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped) and 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE) of `doc/design_review.rst` are in the specification but no test provokes them yet |
+| Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped), 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE), 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are in the specification but no test provokes them yet |
