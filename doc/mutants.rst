@@ -181,7 +181,7 @@ sharing the machine). The builds and the runs with no row selected took
 that run were killed, m03 is equivalent and m28 and m33 are waived. An
 earlier run, before ``top-large_read_turns`` existed, killed the same rows
 except m12, which survived ``top-dram_error``. Both runs came before m09
-left the table, and m34 has not been run yet.
+left the table. m34 was run alone afterwards and survived.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -232,7 +232,7 @@ m30   resume  psb_resume_scan.sv       388   control  top-resume_damage    kille
 m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency    killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
-m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    not run yet
+m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    survived
 ===== ======= ======================== ===== ======== ==================== ===================
 
 Row m16 keeps the status hold register set after its release, and
@@ -295,15 +295,18 @@ use, behaves as if it read 0, so the count does not change. On the m33 build
 on ``psb_regs_log`` gives no warning for the select. No equivalence check
 was run on this row. No waivers are left.
 
-Row m34 has not been run. It changes the head of the loop in
-``psb_resume_fetch`` that picks the first waiting page and the first free
-slot, so that slot 0 is never the loop's pick. The runner placed only
-assignments and ``if`` heads behind its select and stopped on this loop head,
-so it now also places a loop's condition there. The fault changes which of
-several waiting pages or free slots is taken first when slot 0 is one of
-them, and the specification leaves that order free, so the row is likely to
-survive every test. It will then need an equivalence argument or a test of
-its own.
+Row m34 survived. It changes the head of the loop in ``psb_resume_fetch``
+that picks the first waiting page and the first free slot, so that slot 0 is
+never the loop's pick. The runner placed only assignments and ``if`` heads
+behind its select and stopped on this loop head, so it now also places a
+loop's condition there. In ``run --ids m34`` the copy with no row selected
+built and passed ``top-resume_damage`` in 476 s, and the test passed with
+m34 selected too. The fault only changes which of several waiting pages or
+free slots is taken first when slot 0 is one of them. The pick still falls
+back to slot 0 when it is the only one, so no page is lost, and the
+specification leaves the order free, so a test written from it cannot tell
+the two apart. No waiver is left and no equivalence check was run, so the
+row stays open.
 
 Continuous integration
 ----------------------
