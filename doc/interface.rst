@@ -876,18 +876,18 @@ scan read   every trailer read of both passes, one at a time. The next is
 page read   pages of pass 2 in full            at most one open per decoder
 =========== ================================== =================================
 
-Each cycle resume picks at most one page for a decoder. The page must hold a
-slot and not have been picked yet, some decoder must have no page read open
-and fewer than two page reads waiting for their verdicts, no page read may
-be open on the page's channel, and the page's channel must
-not be the walk's channel. The walk's channel is that of the last scan list
-entry whose block the walk has started, and this condition lapses while the
-walk waits (for a slot, or for the verdict of an earlier copy) and once the
-walk has passed the last entry. It keeps the walk's next trailer read from
-queueing behind a whole page while the walk moves on. The page goes to the
-lowest-numbered decoder with no page read open. When several pages qualify,
-which one goes first is free. The read is offered on that decoder's port
-from the next cycle until fq takes it.
+A decoder is *free* when it has no page read open and fewer than two page
+reads waiting for their verdicts. Each cycle resume picks at most one page
+for a decoder. The page must hold a slot and not have been picked yet, some
+decoder must be free, no page read may be open on the page's channel, and
+the page's channel must not be the walk's channel. The walk's channel is
+that of the last scan list entry whose block the walk has started, and this
+condition lapses while the walk waits (for a slot, or for the verdict of an
+earlier copy) and once the walk has passed the last entry. It keeps the
+walk's next trailer read from queueing behind a whole page while the walk
+moves on. The page goes to the lowest-numbered free decoder. When several
+pages qualify, which one goes first is free. The read is offered on that
+decoder's port from the next cycle until fq takes it.
 
 A page read is *open* from its pick until fq has taken its status, which fq
 reports to resume. Its verdict comes later, once the decoder has finished
@@ -944,6 +944,7 @@ At the flash ports this gives the following, for every build:
   has no read between its command and its status, and whose channel is not
   kept back as the walk's channel. While such a page exists, resume is not
   stopping and a decoder has no open page read, count the cycles in a row.
+  A decoder with two page reads waiting for their verdicts does not count.
   The count never passes 64. Only a flash command queue that holds its
   ready low can stretch this.
 
