@@ -92,6 +92,21 @@ module psb_rdma
   } tag_word_t;
 
   // AR stage
+  // Round-robin pick, starting at the lane the turn names and wrapping. With
+  // no request it gives lane 0, which no caller uses.
+  function automatic logic [LANE_IDX_W-1:0] round_robin(logic [LANES-1:0] requests,
+                                                        logic [LANE_IDX_W-1:0] turn);
+    logic [LANE_IDX_W-1:0] pick;
+    pick = '0;
+    for (int step = LANES - 1; step >= 0; step--) begin
+      int lane;
+      lane = 32'(turn) + step;
+      if (lane >= LANES) lane = lane - LANES;
+      if (requests[lane]) pick = LANE_IDX_W'(lane);
+    end
+    return pick;
+  endfunction
+
   logic [LANES-1:0] lane_ar_valid;
   logic [LANES-1:0][AXI_ADDR_W-1:0] lane_ar_addr;
   logic [LANES-1:0] lane_ar_take;
@@ -180,20 +195,9 @@ module psb_rdma
   assign o_axi_arsize = 3'($clog2(WORD_BYTES));
   assign o_axi_arburst = BURST_INCR;
 
-  // round-robin pick, starting at the lane after the last winner
-  always_comb begin
-    ar_found = 1'b0;
-    ar_pick  = '0;
-    for (int step = LANES - 1; step >= 0; step--) begin
-      int lane;
-      lane = 32'(turn_r) + step;
-      if (lane >= LANES) lane = lane - LANES;
-      if (lane_ar_valid[lane]) begin
-        ar_found = 1'b1;
-        ar_pick  = LANE_IDX_W'(lane);
-      end
-    end
-  end
+  // DRAM reads and tag pages share the lane turn rule
+  assign ar_found = |lane_ar_valid;
+  assign ar_pick = round_robin(lane_ar_valid, turn_r);
 
   assign ar_load = ar_found && (!ar_valid_r || i_axi_arready) && (reads_r != READS_W'(MAX_READS));
 
@@ -315,19 +319,8 @@ module psb_rdma
   // Tag stream: one wcq read per entry, two beats per entry. Reads run
   // ahead while the entry FIFO and the read in flight leave room, which
   // keeps the page free of bubbles.
-  always_comb begin
-    tag_found = 1'b0;
-    tag_pick  = '0;
-    for (int step = LANES - 1; step >= 0; step--) begin
-      int lane;
-      lane = 32'(tag_turn_r) + step;
-      if (lane >= LANES) lane = lane - LANES;
-      if (lane_tag_wait[lane]) begin
-        tag_found = 1'b1;
-        tag_pick  = LANE_IDX_W'(lane);
-      end
-    end
-  end
+  assign tag_found = |lane_tag_wait;
+  assign tag_pick = round_robin(lane_tag_wait, tag_turn_r);
 
   assign tag_issue = tag_state_r == TAG_STREAM &&
       tag_reads_r != TAG_READS_W'(TAG_ENTRIES_PER_PAGE) &&
