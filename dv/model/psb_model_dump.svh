@@ -96,6 +96,7 @@
       model_entry_t by_class[CLASSES][$];
       bit inherit[int];
       longint allowed;
+      longint energy_allowed;
       longint space_pages;
       longint room;
       bit [31:0] start;
@@ -118,6 +119,8 @@
       dump.status = new[cfg.entries];
       foreach (dump.status[index]) dump.status[index] = ST_NOT_ACKED;
       dump.repeat_dump = previous != null;
+      dump.cut_entry = -1;
+      dump.cut_class = -1;
       dump.first_seq = (previous != null) ? previous.data_end : 0;
       dump.earlier_sealed = (previous != null) && (!previous.seal_failed || previous.earlier_sealed);
       if (previous != null) dump.pool_left = previous.pool_left;
@@ -181,6 +184,7 @@
       // Energy first, then the space and sequence numbers left for data pages
       allowed = cfg.force_count ? longint'(cfg.forced_count) : energy_count(cfg);
       if (allowed < candidates) dump.class_cut = 1;
+      energy_allowed = allowed;
       space_pages = max_pages - dump.first_seq - tail_pages;
       if (dump.pool_left >= 0) begin
         room = dump.pool_left - tail_pages;
@@ -206,6 +210,10 @@
         end
         decided++;
         if (decided > dump.dumped) begin
+          if (dump.cut_entry < 0 && decided > energy_allowed) begin
+            dump.cut_entry = entry;
+            dump.cut_class = order[index].class_id;
+          end
           dump.status[entry] = ST_SKIPPED;
           continue;
         end
@@ -236,6 +244,13 @@
       if (dump.pool_left >= 0) begin
         room = dump.pool_left - dump.data_pages - (tail_pages - journal_pages);
         if (room < journal_issued) journal_issued = (room < 0) ? 0 : int'(room);
+      end
+
+      // A JOURNAL budget that runs out stops the journal pages only, so the
+      // bitmap and tag pages follow as usual
+      if (cfg.force_journal && cfg.forced_journal < journal_issued) begin
+        journal_issued = (cfg.forced_journal < 0) ? 0 : cfg.forced_journal;
+        dump.journal_expired = 1;
       end
       dump.journal_truncated = cut_by_size || journal_issued < journal_pages;
       dump.journal_bytes = 0;
@@ -305,6 +320,22 @@
       dump.pages.push_back(page);
       build_seal(dump);
       return dump;
+    endfunction
+
+    // CLASS_CUT argument: entry index and class of the first entry that the
+    // energy rule or an expired DRAIN budget skipped, or -1 for no cut
+    static function longint class_cut_arg(model_dump dump);
+      if (dump.cut_entry < 0) return -1;
+      return (longint'(dump.cut_class) << 16) | longint'(dump.cut_entry);
+    endfunction
+
+    // Journal pages that a dump would issue with no JOURNAL budget
+    static function int journal_pages_of(model_cfg_t cfg);
+      bit [31:0] start;
+      bit [31:0] length;
+      bit truncated;
+      journal_tail(cfg, start, length, truncated);
+      return (length + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES;
     endfunction
 
     // Seal payload from the pages, codes and links of a dump

@@ -41,6 +41,10 @@ package psb_model_pkg;
 
   // Settings of one dump. pool_pages is the ordinary pool of a first dump
   // (0 for no limit), and max_pages 0 means the build's ENTRIES / 4 + 256.
+  // The phase budgets run on cycles, which the model does not count, so a
+  // test that lets one expire gives the point it reached: forced_count
+  // dump entries before the DRAIN budget ran out, or forced_journal journal
+  // pages issued before the JOURNAL budget did.
   typedef struct {
     int unsigned entries;
     bit [31:0]   generation;
@@ -63,6 +67,8 @@ package psb_model_pkg;
     bit [31:0]   gen_max;
     bit          force_count;
     int          forced_count;
+    bit          force_journal;
+    int          forced_journal;
     int unsigned max_pages;
   } model_cfg_t;
 
@@ -462,7 +468,10 @@ package psb_model_pkg;
     bit        [31:0] journal_bytes;
     bit        [31:0] bitmap_bytes;
     bit               journal_truncated;
+    bit               journal_expired;
     bit               class_cut;
+    int               cut_entry;
+    int               cut_class;
     bit               pool_exhausted;
     int               n;
     bit               repeat_dump;

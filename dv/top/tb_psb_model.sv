@@ -118,6 +118,57 @@ module tb_psb_model;
     expect_value("tag page 0, entry 4", dump.pages[3].payload[9], 0);
   endfunction
 
+  // Budgets that run out: the DRAIN budget after 10 of 20 entries in two
+  // classes, and the JOURNAL budget after 3 of 5 journal pages
+  function automatic void budget_cases();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+
+    cfg = chain_config();
+    cfg.force_count = 1;
+    cfg.forced_count = 10;
+    for (int entry = 0; entry < 20; entry++) begin
+      entries.push_back('{100 + entry, (entry < 8) ? 1 : 2, 64'hB000 | entry, 19 - entry});
+    end
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("DRAIN expiry, persisted", dump.persisted, 10);
+    expect_value("DRAIN expiry, skipped", dump.skipped, 10);
+    expect_value("DRAIN expiry, data pages", dump.data_pages, 3);
+    expect_value("DRAIN expiry, last data page slots", dump.pages[2].slot_valid, 4'b0011);
+    expect_value("DRAIN expiry, first skipped entry", dump.cut_entry, 117);
+    expect_value("DRAIN expiry, class-cut argument", psb_model::class_cut_arg(dump),
+                 (2 << 16) | 117);
+    expect_value("DRAIN expiry, incomplete", dump.incomplete(), 1);
+    cfg.forced_count = 20;
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("no expiry, no class cut", psb_model::class_cut_arg(dump), -1);
+
+    cfg = chain_config();
+    cfg.journal_size = 32'h0004_0000;
+    cfg.journal_start = 32'h0000_0400;
+    cfg.journal_end = 32'h0001_2000;
+    cfg.force_journal = 1;
+    cfg.forced_journal = 3;
+    entries.delete();
+    entry_range(0, 5, entries);
+    expect_value("JOURNAL expiry, pages without a budget", psb_model::journal_pages_of(cfg), 5);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("JOURNAL expiry, journal pages", dump.journal_pages, 3);
+    expect_value("JOURNAL expiry, journal bytes", dump.journal_bytes, 3 * 16384);
+    expect_value("JOURNAL expiry, truncated", dump.journal_truncated, 1);
+    expect_value("JOURNAL expiry, bitmap page follows", dump.pages[5].ptype, PT_BITMAP);
+    expect_value("JOURNAL expiry, tag pages follow", dump.pages[6].ptype, PT_TAG);
+    expect_value("JOURNAL expiry, N", dump.n, 8);
+    expect_value("JOURNAL expiry, seal word 1", dump.seal[1], {26'h0, 3'd1, 3'b001, 32'd8});
+    expect_value("JOURNAL expiry, seal word 5", dump.seal[5], {32'd1, 32'd3});
+    expect_value("JOURNAL expiry, incomplete", dump.incomplete(), 1);
+    cfg.forced_journal = 5;
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("JOURNAL budget at the last page, truncated", dump.journal_truncated, 0);
+  endfunction
+
   // The example of the specification: G persists entries 0 to 899 in pages
   // 0 to 224 and seals with N = 260, G + 1 dumps 900 to 1,299 in pages 225
   // to 324, and G + 2 starts at 325 with three links
@@ -560,6 +611,7 @@ module tb_psb_model;
     end
 
     space_cases();
+    budget_cases();
     example_chain();
     resume_chain();
 
