@@ -77,6 +77,9 @@ read returns zero, and PRDATA is zero on writes.
      - PSLVERR, no command sent
    * - pool window access to a word the layout does not define
      - PSLVERR, not forwarded
+   * - pool window or scan list write with a value that the window layout
+       below refuses
+     - PSLVERR, not forwarded
    * - write to either window while the mode is not IDLE or a command is
        busy
      - PSLVERR, not forwarded
@@ -224,8 +227,9 @@ e  Event                    e  Event
 11 ``SEAL_FAIL``            25 ``JOURNAL_TRUNC``
 12 ``DRAM_ERROR``           26 ``PAGE_UNPLACED``
 13 ``PROG_FAIL``            27 ``REPEAT_REFUSED``
-\                            28 to 31 unused, read zero
 == ======================== == ========================
+
+Event numbers 28 to 31 are unused, and their bits read zero.
 
 Interrupts
 ^^^^^^^^^^
@@ -259,6 +263,29 @@ mode      4     ``STATUS.MODE`` in the pulse cycle
 timestamp 32    ``LOG_CYCLE`` in the pulse cycle
 argument  32    per event, table below, sampled in the pulse cycle
 ========= ===== ===============================================================
+
+The mode is the one a ``STATUS`` read whose setup cycle is the pulse cycle
+returns. Where an event and a mode change meet, the mode logged depends on
+which unit decides the change:
+
+* The sequencer raises its own events at the clock edge that changes the
+  mode, so they pulse in the first cycle of the mode entered at that edge
+  and log it. ``SEALED`` and ``SEAL_FAIL`` log SEALED, ``REPEAT_DUMP`` logs
+  SHED, ``SHED_TIMEOUT`` logs QUIESCE, and a ``REPEAT_REFUSED`` at the
+  freeze of a repeat dump logs the mode that the dump returns to (IDLE or
+  SEALED). When a power return aborts the dump in the cycle that decides a
+  sequencer event, the event logs the mode the abort returns to.
+* An event of another unit that makes the sequencer change mode pulses in
+  the last cycle of the old mode and logs it, because the sequencer
+  changes mode one cycle after the pulse. ``RESUME_DONE`` and
+  ``RESUME_STOPPED`` log RESUME, ``FAULT`` logs the mode it was qualified in
+  (ARMED when it starts a dump), ``RETURN`` and ``BOUNCE`` log the mode that
+  the return aborts or leaves, and a ``JOURNAL_TRUNC`` decided at the
+  freeze logs QUIESCE.
+
+So firmware sees the mode that an outside event found and the mode that a
+sequencer decision produced. A pulse and the mode are both registered
+outputs in every case, so the log samples them together without a hazard.
 
 ``LOG_CYCLE`` is a 32-bit counter that reads zero in the first cycle after
 reset and increases by one every cycle, wrapping after 2^32 cycles (about
@@ -396,8 +423,10 @@ Configuration
 
 Every configuration register holds one field starting at bit 0, and the
 bits above it read zero. A write with any bit set above the field is
-refused, and so is a value that fails the register's own check. A refused
-write keeps the old value.
+refused, and so is a value outside the range that the hardware can use,
+which the last column of the table gives. A refused write keeps the old
+value. Every value that the column lets through is handled by the units,
+so a field without an entry there accepts all its values.
 
 Units sample the configuration during a dump and during the resume scan,
 so configuration writes are refused unless the mode is IDLE and no command
@@ -412,7 +441,7 @@ Offset   Name                    Bits  Reset                 Write refused when
 0x200    ``PG_ENABLE``           1:0   0x3
 0x204    ``FAULT_WINDOW``        15:0  32                    zero
 0x208    ``DEBOUNCE_WINDOW``     15:0  32                    zero
-0x20C    ``IIR_SHIFT``           3:0   2
+0x20C    ``IIR_SHIFT``           3:0   2                     above 11
 0x210    ``V_DROPOUT``           11:0  1,024
 0x214    ``CAP_COEFF``           15:0  256
 0x218    ``STALE_TIMEOUT``       15:0  4,096
@@ -423,41 +452,65 @@ Offset   Name                    Bits  Reset                 Write refused when
 0x22C    ``CAP_MIN``             15:0  0
 0x230    ``CAP_MAX``             15:0  0xFFFF
 0x234    ``CAP_ALARM``           15:0  0
-0x280    ``SHED_BUDGET``         31:0  65,536
-0x284    ``QUIESCE_BUDGET``      31:0  65,536
-0x288    ``DRAIN_BUDGET``        31:0  4,194,304
-0x28C    ``JOURNAL_BUDGET``      31:0  1,048,576
-0x290    ``SEAL_BUDGET``         31:0  1,048,576
+0x280    ``SHED_BUDGET``         31:0  65,536                zero
+0x284    ``QUIESCE_BUDGET``      31:0  65,536                zero
+0x288    ``DRAIN_BUDGET``        31:0  4,194,304             zero
+0x28C    ``JOURNAL_BUDGET``      31:0  1,048,576             zero
+0x290    ``SEAL_BUDGET``         31:0  1,048,576             zero
 0x294    ``SHED_MASK``           7:0   0xFF
 0x298    ``ENERGY_PER_ENTRY``    31:0  0
 0x29C    ``ENERGY_RESERVE``      31:0  0
-0x2A0    ``GENERATION``          31:0  1
+0x2A0    ``GENERATION``          31:0  1                     zero
 0x300    ``CHAN_ENABLE``         15:0  all channels of the   a bit at or above
                                        build                 ``CHANNELS`` is set
 0x304    ``DIES``                2:0   ``DIES`` (4)          zero or above ``DIES``
 0x308    ``PAGES_PER_BLOCK``     9:0   64                    zero or above 512
-0x380    ``CACHE_BASE_LO``       31:0  0
+0x380    ``CACHE_BASE_LO``       31:0  0                     bits 9:0 not zero
 0x384    ``CACHE_BASE_HI``       7:0   0
-0x388    ``JOURNAL_BASE_LO``     31:0  0
+0x388    ``JOURNAL_BASE_LO``     31:0  0                     bits 9:0 not zero
 0x38C    ``JOURNAL_BASE_HI``     7:0   0x01
-0x390    ``JOURNAL_SIZE``        31:0  0x00100000 (1 MiB)    not a multiple of 1,024
-0x394    ``JOURNAL_START``       31:0  0
-0x398    ``JOURNAL_END``         31:0  0
+0x390    ``JOURNAL_SIZE``        31:0  0x00100000 (1 MiB)    zero, not a multiple of
+                                                             1,024, or not above both
+                                                             ``JOURNAL_START`` and
+                                                             ``JOURNAL_END``
+0x394    ``JOURNAL_START``       31:0  0                     ``JOURNAL_SIZE`` or above
+0x398    ``JOURNAL_END``         31:0  0                     ``JOURNAL_SIZE`` or above
 0x39C    ``JOURNAL_FULL``        0     0
-0x3A0    ``BITMAP_BASE_LO``      31:0  0x00100000
+0x3A0    ``BITMAP_BASE_LO``      31:0  0x00100000            bits 9:0 not zero
 0x3A4    ``BITMAP_BASE_HI``      7:0   0x01
 0x3A8    ``BITMAP_LEN``          31:0  0                     above 65,536 or not a
                                                              multiple of 1,024
 0x400    ``GEN_MIN``             31:0  0
 0x404    ``GEN_MAX``             31:0  0xFFFFFFFF
-0x408    ``SCAN_COUNT``          8:0   0
+0x408    ``SCAN_COUNT``          8:0   0                     above 256
 ======== ======================= ===== ===================== ============================
+
+We refuse these values for the following reasons:
+
+* The filter difference has 13 signed bits, so a shift of 12 or more rounds
+  every rise to zero and the filter could never follow the voltage up.
+* A zero budget would end its phase before it starts, and a zero
+  ``GENERATION`` can never be above ``DUMP_GENERATION`` at ARM.
+* Every DRAM read is a 1 KiB burst at a 1 KiB aligned address, so the three
+  base addresses must be 1 KiB aligned.
+* The journal pointers are offsets into the ring and must lie inside it.
+  ``JOURNAL_SIZE`` can only be written in IDLE, and the check at its write
+  keeps both pointers inside the new ring, so firmware that shrinks the
+  ring moves the pointers first. With the reset pointers at zero, any size
+  that is a nonzero multiple of 1,024 is accepted.
+* The scan list holds 256 entries.
+
+``PG_ENABLE`` and ``CHAN_ENABLE`` accept zero. The power monitor with no
+line enabled sees power good and never qualifies a fault, and the resume
+scan does not read ``CHAN_ENABLE``, so both are of use outside a dump. ARM
+refuses a zero in either (``CFG_OK`` below).
 
 The 40-bit DRAM addresses are split into a low word and an 8-bit high word,
 so the journal ring starts at 0x1_0000_0000 and the bitmap at 0x1_0010_0000
 after reset. Each half is written on its own. A ``HEALTH_INTERVAL`` of zero
-turns the periodic health test off. The other fields are described in
-the interface specification.
+turns the periodic health test off, and a ``STALE_TIMEOUT`` of zero turns
+the stale check off. The other fields are described in the interface
+specification.
 
 Note that ``JOURNAL_START == JOURNAL_END`` means an empty ring unless
 ``JOURNAL_FULL`` is set, and a dump can freeze between any two APB writes.
@@ -470,19 +523,12 @@ order keeps the snapshot correct.
 Configuration check
 ~~~~~~~~~~~~~~~~~~~
 
-``STATUS.CFG_OK`` is high when every one of these holds, and the sequencer
-refuses ARM with ``BAD_CONFIG`` when it is low:
-
-* ``CHAN_ENABLE`` is not zero and has no bit at or above ``CHANNELS``,
-* ``DIES`` is 1 to ``DIES`` of the build,
-* ``PAGES_PER_BLOCK`` is 1 to 512,
-* ``PG_ENABLE`` is not zero,
-* ``JOURNAL_SIZE`` is a nonzero multiple of 1,024,
-* ``BITMAP_LEN`` is a multiple of 1,024 and at most 65,536,
-* the five phase budgets are not zero.
-
-The reset values pass these checks. ``CFG_OK`` follows a configuration write
-one cycle later, which is always before the next APB transfer can start.
+``STATUS.CFG_OK`` is high when ``CHAN_ENABLE`` and ``PG_ENABLE`` are both
+not zero, and the sequencer refuses ARM with ``BAD_CONFIG`` when it is low.
+Every other condition that a dump needs of a single register is kept by the
+write checks above. The reset values pass. ``CFG_OK`` follows a
+configuration write one cycle later, which is always before the next APB
+transfer can start.
 
 Commands
 --------
@@ -531,7 +577,9 @@ Word w          Name                         Contents
 =============== ============================ ================================================
 
 Words of channels at or above ``CHANNELS`` and words from 1,092 onward are
-refused. For example, the third block of channel 2, die 1 is word
+refused. A write is also refused when it sets a bit outside the fields of
+its word, a ``POOL_COUNT`` above 16, or a reserve channel at or above
+``CHANNELS``, whether or not the valid bit is set. For example, the third block of channel 2, die 1 is word
 (4 x 2 + 1) x 16 + 2 = 146 at byte address 0x4248, and that pool's count is
 word 1,033 at 0x5024. The flash queue checks the pool contents at ARM
 (``EMPTY_POOL``), not at the write.
@@ -539,15 +587,18 @@ word 1,033 at 0x5024. The flash queue checks the pool contents at ARM
 Scan window
 -----------
 
-Every word of 0x8000 to 0xFFFF is forwarded to the resume engine. Words not
-listed below read as zero and ignore writes.
+Every word of 0x8000 to 0xFFFF is forwarded to the resume engine, except
+for the refused writes below. Words not listed read as zero and ignore
+writes.
 
 ============================ ======================================================
 Window word                  Contents
 ============================ ======================================================
 0 to 255                     scan list entry k: [19:16] channel, [13:12] die,
                              [11:0] block. ``SCAN_COUNT`` entries are used, in
-                             order. Writes while resume is busy are ignored.
+                             order. A write that sets a bit outside these
+                             fields or a channel at or above ``CHANNELS`` is
+                             refused.
 4096 + i, i < ``MAX_PAGES``  manifest entry for sequence number i of the chosen
                              generation: [31] valid, [30:28] page type, [27] page of
                              an earlier link of the chain, [26:0]
