@@ -178,9 +178,9 @@ endclass
 
 // Events of a whole dump and resume as firmware sees them: the fault in
 // ARMED, the seal, a power return in SEALED, a refused RELEASE in IDLE and
-// the resume. A mode of 4'hF in modes_alt means no second choice. The
-// sequencer's mode can change in the pulse cycle of the seal and resume
-// events, so either side of that change is accepted there.
+// the resume. A mode of 4'hF in alternate means no second choice. SEALED
+// is raised with the change to SEALED and logs it, and RESUME_DONE pulses
+// in the last cycle of RESUME and logs that.
 typedef struct {
   log_record_t expected[$];
   bit [3:0] alternate[$];
@@ -199,14 +199,14 @@ function automatic log_expect_t dump_resume_events(bit [31:0] energy, int seal_n
                                                    int resume_result, int seal_copies);
   log_expect_t list;
   expect_event(list, EV_FAULT, MODE_ARMED, 4'hF, energy);
-  expect_event(list, EV_SEALED, MODE_SEAL, MODE_SEALED, 32'(seal_n));
+  expect_event(list, EV_SEALED, MODE_SEALED, 4'hF, 32'(seal_n));
   expect_event(list, EV_RETURN, MODE_SEALED, 4'hF, energy);
   expect_event(list, EV_BOUNCE, MODE_SEALED, 4'hF, energy);
   expect_event(list, EV_CMD_REFUSED, MODE_IDLE, 4'hF, 32'h0000_0011);
 
   // RESUME_STATUS in the pulse cycle: result and seal copies, the busy bit
-  // may still show
-  expect_event(list, EV_RESUME_DONE, MODE_RESUME, MODE_IDLE,
+  // may still show. The sequencer leaves RESUME one cycle after the pulse.
+  expect_event(list, EV_RESUME_DONE, MODE_RESUME, 4'hF,
                32'(resume_result) | (32'(seal_copies) << 4), 32'h0000_00F7);
   return list;
 endfunction

@@ -41,6 +41,7 @@ bit page_poll_on;
 bit irq_clear_on;
 bit [31:0] irq_status_seen;
 bit irq_helpers_started;
+log_record_t irq_seen_last[$];
 
 task automatic page_poller();
   forever begin
@@ -161,6 +162,7 @@ task automatic irq_check(string label, bit enabled, irq_target_t targets[$]);
   u_apb.read(REG_EVENT_STATUS, events);
   recorded = status | irq_status_seen;
   drain_log(seen);
+  irq_seen_last = seen;
   u_apb.expect_read(REG_LOG_DROPPED, 0);
   foreach (seen[index]) $display("%s: log %0d: %s", label, index, entry_text(seen[index]));
 

@@ -598,6 +598,7 @@ module tb_psb_top;
   `include "psb_large_tests.svh"
   `include "psb_health_tests.svh"
   `include "psb_irq_tests.svh"
+  `include "psb_budget_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -647,7 +648,16 @@ module tb_psb_top;
       "log_irq",
       "log_irq_more",
       "repeat_freeze_return",
-      "repeat_idle_return"
+      "repeat_idle_return",
+      "budget_shed",
+      "budget_quiesce",
+      "budget_drain",
+      "budget_journal",
+      "budget_seal",
+      "budget_edges",
+      "budget_return",
+      "large_budget_drain",
+      "range_checks"
   };
 
   function automatic void finish_test();
@@ -727,5 +737,14 @@ module tb_psb_top;
   `PSB_TEST(log_irq_more)
   `PSB_TEST(repeat_freeze_return)
   `PSB_TEST(repeat_idle_return)
+  `PSB_TEST(budget_shed)
+  `PSB_TEST(budget_quiesce)
+  `PSB_TEST(budget_drain)
+  `PSB_TEST(budget_journal)
+  `PSB_TEST(budget_seal)
+  `PSB_TEST(budget_edges)
+  `PSB_TEST(budget_return)
+  `PSB_TEST(large_budget_drain)
+  `PSB_TEST(range_checks)
 
 endmodule

@@ -9,7 +9,7 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
-	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/top.mk \
+	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -254,3 +254,36 @@ top-repeat_freeze_return: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-repeat_idle_return: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,repeat_idle_return,small,69,+timeout=6000000)
+
+# Phase budgets that run out, and the configuration range checks
+TOP_BUDGET_TESTS := budget_shed budget_quiesce budget_drain budget_journal budget_seal budget_edges \
+	budget_return range_checks
+TOP_TESTS += $(addprefix top-,$(TOP_BUDGET_TESTS)) top-large_budget_drain
+.PHONY: $(addprefix top-,$(TOP_BUDGET_TESTS)) top-large_budget_drain
+
+top-budget_shed: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_shed,small,71,+timeout=3000000)
+
+top-budget_quiesce: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_quiesce,small,72,+timeout=3000000)
+
+top-budget_drain: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_drain,small,73,+timeout=6000000)
+
+top-budget_journal: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal,small,74,+timeout=6000000)
+
+top-budget_seal: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_seal,small,75,+timeout=6000000)
+
+top-budget_edges: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_edges,small,76,+timeout=20000000)
+
+top-budget_return: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_return,small,77,+timeout=12000000)
+
+top-range_checks: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,range_checks,small,78,+timeout=400000)
+
+top-large_budget_drain: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_budget_drain,large,79,+timeout=12000000)

@@ -1,0 +1,937 @@
+// Phase budgets that run out, and the range checks of the configuration
+// registers, included in tb_psb_top
+
+// Mode changes, open shed requests and busy lanes, by cycle
+
+typedef struct {
+  longint unsigned at;
+  int value;
+} budget_change_t;
+
+budget_change_t budget_modes[$];
+budget_change_t budget_shed_open[$];
+budget_change_t budget_lanes[$];
+int budget_mode_last = -1;
+int budget_shed_last = -1;
+int budget_lanes_last = -1;
+
+always @(posedge clk) begin
+  int lanes;
+  lanes = ((lane_outstanding[0] > 0) ? 1 : 0) | ((lane_outstanding[1] > 0) ? 2 : 0);
+  if (int'(top_mode) != budget_mode_last) begin
+    budget_modes.push_back('{cycle, int'(top_mode)});
+    budget_mode_last = int'(top_mode);
+  end
+  if (int'(shed_req & ~shed_ack) != budget_shed_last) begin
+    budget_shed_open.push_back('{cycle, int'(shed_req & ~shed_ack)});
+    budget_shed_last = int'(shed_req & ~shed_ack);
+  end
+  if (lanes != budget_lanes_last) begin
+    budget_lanes.push_back('{cycle, lanes});
+    budget_lanes_last = lanes;
+  end
+end
+
+function automatic void budget_history_reset();
+  budget_modes.delete();
+  budget_shed_open.delete();
+  budget_lanes.delete();
+  budget_modes.push_back('{cycle, int'(top_mode)});
+  budget_shed_open.push_back('{cycle, int'(shed_req & ~shed_ack)});
+  budget_lanes.push_back('{cycle, budget_lanes_last});
+endfunction
+
+function automatic int budget_value_at(ref budget_change_t list[$], input longint unsigned at);
+  int value;
+  value = -1;
+  foreach (list[index]) begin
+    if (list[index].at > at) break;
+    value = list[index].value;
+  end
+  return value;
+endfunction
+
+// First cycle of the first visit to mode since the history was reset, or 0
+function automatic longint unsigned budget_entered(int mode);
+  foreach (budget_modes[index]) if (budget_modes[index].value == mode) return budget_modes[index].at;
+  return 0;
+endfunction
+
+// Cycle of the one logged entry of code, from the log of the last check
+function automatic bit budget_pulse(int code, output longint unsigned pulse,
+                                    output log_record_t entry);
+  int found;
+  found = 0;
+  foreach (irq_seen_last[index]) begin
+    if (irq_seen_last[index].code != code) continue;
+    entry = irq_seen_last[index];
+    pulse = reset_end_cycle + irq_seen_last[index].stamp;
+    found++;
+  end
+  return found == 1;
+endfunction
+
+// Steps of a run
+
+// Fresh flash, reset, configuration and pool. The caller has set cfg and
+// the knobs. A nonzero per-entry energy turns the energy rule on with
+// room for every entry, so that only a budget can cut the dump.
+task automatic budget_bring_up(int per_entry);
+  bit [31:0] energy;
+  u_pmic.voltage(3000);
+  bring_up();
+  if (per_entry != 0) begin
+    settle_energy(3000, energy);
+    cfg.energy_per_entry = per_entry;
+    cfg.energy_reserve = 0;
+    cfg.energy = energy;
+    cfg.energy_valid = 1;
+  end
+  write_config();
+  load_pool();
+endtask
+
+// ARM, count entries over all classes, and the fault
+task automatic budget_fault(int count, irq_target_t targets[$], ref model_entry_t entries[$]);
+  int used[$];
+  irq_prepare(1, targets);
+  wait_sweep();
+  arm();
+  write_entries(count, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  budget_history_reset();
+  u_pmic.power_fail(2'b01);
+endtask
+
+// Entries in drain order: class by class, oldest acknowledgment first
+function automatic void budget_order(model_entry_t entries[$], ref model_entry_t order[$]);
+  model_entry_t by_class[CLASSES][$];
+  order.delete();
+  foreach (entries[index]) by_class[entries[index].class_id].push_back(entries[index]);
+  for (int class_id = 0; class_id < CLASSES; class_id++) begin
+    by_class[class_id].sort() with (item.stamp);
+    foreach (by_class[class_id][index]) order.push_back(by_class[class_id][index]);
+  end
+endfunction
+
+// The seal of a generation as programmed
+function automatic bit budget_seal(bit [31:0] generation, ref beat_t seal[]);
+  bit [26:0] by_seq[int][$];
+  find_pages(generation, by_seq);
+  foreach (by_seq[seq]) begin
+    beat_t page[];
+    page = store.pages[by_seq[seq][0]];
+    if (page[2113][23:16] == PT_SEAL) begin
+      seal = page;
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// Dumped entries before the first skipped one in drain order. Every later
+// entry must be skipped too.
+function automatic int budget_cut(string label, model_entry_t entries[$], beat_t seal[]);
+  model_entry_t order[$];
+  int cut;
+  budget_order(entries, order);
+  cut = -1;
+  foreach (order[index]) begin
+    bit [1:0] status;
+    status = payload_word(seal, SEAL_STATUS_FIRST + order[index].entry / 32) [
+        2*(order[index].entry%32)+:2];
+    if (status == ST_SKIPPED && cut < 0) cut = index;
+    if (cut >= 0 && status != ST_SKIPPED)
+      tb_error($sformatf("%s: entry %0d at drain position %0d has status %0d after the cut at %0d",
+                         label, order[index].entry, index, status, cut));
+  end
+  return (cut < 0) ? order.size() : cut;
+endfunction
+
+// Every logged code is a target or one the run allows, and FAULT came in
+// ARMED
+function automatic void budget_log_codes(string label, irq_target_t targets[$], int allowed[$]);
+  foreach (irq_seen_last[index]) begin
+    bit known;
+    known = irq_seen_last[index].code == EV_FAULT;
+    foreach (targets[target_index]) if (targets[target_index].code == irq_seen_last[index].code)
+      known = 1;
+    foreach (allowed[code]) if (allowed[code] == irq_seen_last[index].code) known = 1;
+    if (!known)
+      tb_error($sformatf("%s: unexpected log entry %s", label, entry_text(irq_seen_last[index])));
+    if (irq_seen_last[index].code == EV_FAULT && irq_seen_last[index].mode != MODE_ARMED)
+      tb_error($sformatf("%s: FAULT logged in mode %0d", label, irq_seen_last[index].mode));
+  end
+endfunction
+
+// Where the specification does not fix the cycle of an expiry, the run only
+// has to end within a cycle of the budget, and the distance is printed
+function automatic void budget_length(string label, string what, longint unsigned from,
+                                      longint unsigned till, int budget);
+  longint offset;
+  offset = longint'(till) - longint'(from);
+  $display("[%0d] %s: %s %0d cycles after the phase began, budget %0d", cycle, label, what, offset,
+           budget);
+  if (offset < budget - 1 || offset > budget + 1)
+    tb_error($sformatf("%s: %s %0d cycles after the phase began, budget %0d", label, what, offset,
+                       budget));
+endfunction
+
+// Seal, registers, log and interrupt of a sealed run against the model
+task automatic budget_finish(string label, model_dump dump, ref irq_target_t targets[$],
+                             input int allowed[$]);
+  foreach (targets[index]) begin
+    if (targets[index].code == EV_SEALED) begin
+      targets[index].first  = dump.n;
+      targets[index].second = dump.n;
+    end
+  end
+  tb_check::check_dump(dump);
+  check_dump_registers(dump);
+  expect_incomplete(dump.incomplete(), label);
+  irq_check(label, 1, targets);
+  budget_log_codes(label, targets, allowed);
+endtask
+
+// Resume from a fresh reset agrees with the model, firmware finds every
+// entry and tag through the manifest, and RESUME_DONE logs RESUME
+task automatic budget_resume(model_dump dump, string label);
+  model_resume outcome;
+  log_record_t seen[$];
+  int done;
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_model(scan, 1, outcome);
+  check_resumed_entries(dump, outcome, label);
+  check_tag_table(dump, outcome, label);
+  wait_cycles(80);
+  drain_log(seen);
+  done = 0;
+  foreach (seen[index]) begin
+    if (seen[index].code != EV_RESUME_DONE) continue;
+    done++;
+    if (seen[index].mode != MODE_RESUME || seen[index].arg[1:0] != 2'(outcome.result))
+      tb_error($sformatf("%s: resume logged %s, expected mode %0d and result %0d", label,
+                         entry_text(seen[index]), MODE_RESUME, outcome.result));
+  end
+  if (done != 1) tb_error($sformatf("%s: RESUME_DONE logged %0d times", label, done));
+endtask
+
+// Shed and quiesce
+
+// SHED_MASK 0x0F, domains 0 and 1 acknowledging after delay_low cycles
+// and 2 and 3 after delay_high (negative for never). When the budget ends
+// SHED, SHED_TIMEOUT logs QUIESCE with the domains still open, and the
+// dump is complete. With want 2 the time-out is allowed but not needed.
+task automatic shed_budget_run(string label, bit [31:0] generation, int budget, int delay_low,
+                               int delay_high, int want, bit resume,
+                               output longint unsigned length, output bit expired);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned shed_at;
+  longint unsigned quiesce_at;
+  longint unsigned pulse;
+  log_record_t entry;
+  int allowed[$];
+
+  dump_knobs();
+  default_config();
+  cfg.generation = generation;
+  u_pm.set_delay(0, delay_low);
+  u_pm.set_delay(1, delay_low);
+  u_pm.set_delay(2, delay_high);
+  u_pm.set_delay(3, delay_high);
+  budget_bring_up(0);
+  u_apb.write(REG_SHED_BUDGET, budget);
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  if (want == 1)
+    targets.push_back(target(EV_SHED_TIMEOUT, mode_set(MODE_QUIESCE), 32'hFF, ARG_VALUE, 0, 0, 1));
+  allowed.push_back(EV_SHED_TIMEOUT);
+  budget_fault(12, targets, entries);
+  wait_mode(MODE_SEALED, 1000000);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  shed_at = budget_entered(MODE_SHED);
+  quiesce_at = budget_entered(MODE_QUIESCE);
+  length = quiesce_at - shed_at;
+  if (shed_req != shed_mask || !quiesce_req)
+    tb_error($sformatf("%s: shed %h or quiesce %0d dropped in SEALED", label, shed_req,
+                       quiesce_req));
+
+  // the time-out pulses in the first cycle of QUIESCE and names the
+  // domains open at the ports in that cycle
+  foreach (targets[index]) begin
+    if (targets[index].code == EV_SHED_TIMEOUT) begin
+      targets[index].first  = 32'(budget_value_at(budget_shed_open, quiesce_at));
+      targets[index].second = targets[index].first;
+    end
+  end
+  budget_finish(label, dump, targets, allowed);
+
+  expired = budget_pulse(EV_SHED_TIMEOUT, pulse, entry);
+  $display("[%0d] %s: SHED lasted %0d cycles, budget %0d, time-out %s", cycle, label, length,
+           budget, expired ? "logged" : "not logged");
+  if (want == 0 && expired) tb_error($sformatf("%s: SHED_TIMEOUT logged", label));
+  if (expired) begin
+    if (pulse != quiesce_at)
+      tb_error($sformatf("%s: SHED_TIMEOUT in cycle %0d, QUIESCE entered in %0d", label, pulse,
+                         quiesce_at));
+    if (entry.mode != MODE_QUIESCE)
+      tb_error($sformatf("%s: SHED_TIMEOUT logged in mode %0d", label, entry.mode));
+    if (entry.arg != 32'(budget_value_at(budget_shed_open, pulse)))
+      tb_error($sformatf("%s: SHED_TIMEOUT argument %h, requested and open domains %h", label,
+                         entry.arg, budget_value_at(budget_shed_open, pulse)));
+    budget_length(label, "SHED ended", shed_at, quiesce_at, budget);
+  end
+  if (resume) budget_resume(dump, label);
+endtask
+
+task automatic test_budget_shed();
+  longint unsigned length;
+  bit expired;
+  shed_budget_run("SHED budget", 500, 300, 10, -1, 1, 1, length, expired);
+  if (!expired) tb_error("SHED budget: no SHED_TIMEOUT with two domains never acknowledging");
+endtask
+
+// The front end acknowledges QUIESCE delay cycles after the request, or
+// never. A budget that runs out ends the wait, and the freeze follows.
+task automatic quiesce_budget_run(string label, bit [31:0] generation, int budget, int delay,
+                                  int want, bit resume, output longint unsigned ack_offset,
+                                  output bit expired);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned quiesce_at;
+  longint unsigned drain_at;
+  longint unsigned pulse;
+  log_record_t entry;
+  int allowed[$];
+
+  dump_knobs();
+  default_config();
+  cfg.generation = generation;
+  u_host.quiesce_delay = delay;
+  budget_bring_up(0);
+  u_apb.write(REG_QUIESCE_BUDGET, budget);
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  if (want == 1)
+    targets.push_back(target(EV_QUIESCE_TIMEOUT, mode_set(MODE_QUIESCE), 0, ARG_VALUE, 0, 0, 1));
+  allowed.push_back(EV_QUIESCE_TIMEOUT);
+  budget_fault(12, targets, entries);
+  wait_mode(MODE_SEALED, 1000000);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  quiesce_at = budget_entered(MODE_QUIESCE);
+  drain_at = budget_entered(MODE_DRAIN);
+  ack_offset = (quiesce_ack_rise > quiesce_at) ? quiesce_ack_rise - quiesce_at : 0;
+  if (!quiesce_req) tb_error($sformatf("%s: quiesce request dropped in SEALED", label));
+  budget_finish(label, dump, targets, allowed);
+
+  expired = budget_pulse(EV_QUIESCE_TIMEOUT, pulse, entry);
+  $display("[%0d] %s: acknowledgment %0d cycles into QUIESCE, budget %0d, time-out %s", cycle,
+           label, ack_offset, budget, expired ? "logged" : "not logged");
+  if (want == 0 && expired) tb_error($sformatf("%s: QUIESCE_TIMEOUT logged", label));
+  if (expired) begin
+    if (entry.mode != MODE_QUIESCE || entry.arg != 0)
+      tb_error($sformatf("%s: QUIESCE_TIMEOUT logged as %s", label, entry_text(entry)));
+    if (drain_at <= pulse)
+      tb_error($sformatf("%s: DRAIN entered in cycle %0d, before the time-out in %0d", label,
+                         drain_at, pulse));
+    budget_length(label, "QUIESCE_TIMEOUT", quiesce_at, pulse, budget);
+  end
+  if (resume) budget_resume(dump, label);
+endtask
+
+task automatic test_budget_quiesce();
+  longint unsigned offset;
+  bit expired;
+  quiesce_budget_run("QUIESCE budget", 510, 400, -1, 1, 1, offset, expired);
+  if (!expired) tb_error("QUIESCE budget: no QUIESCE_TIMEOUT without an acknowledgment");
+endtask
+
+// Drain
+
+// A dump of count entries over all classes with the energy rule on and
+// room for all of them. A budget of zero keeps the reset value. The cut
+// is read from the seal and handed to the model. Whenever an entry was
+// skipped, DRAIN_TIMEOUT and a class cut at the first skipped entry must
+// be logged. With want 2 the run may end either way. With return_at
+// nonzero the power comes back that many cycles after DRAIN began, which
+// only logs.
+task automatic drain_budget_run(string label, bit [31:0] generation, int count, int budget,
+                                int want, bit resume, longint unsigned return_at,
+                                output longint unsigned length, output int cut,
+                                output longint unsigned expiry, output longint unsigned returned);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  beat_t seal[];
+  longint unsigned drain_at;
+  longint unsigned pulse;
+  log_record_t entry;
+  int allowed[$];
+  bit expired;
+  bit cut_logged;
+  int data_pages;
+
+  dump_knobs();
+  if (CHANNELS == 16) large_setup(generation);
+  else default_config();
+  cfg.generation = generation;
+  budget_bring_up(1000);
+  if (return_at != 0) u_apb.write(REG_DEBOUNCE_WINDOW, 1);
+  if (budget != 0) u_apb.write(REG_DRAIN_BUDGET, budget);
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  if (want == 1) begin
+    targets.push_back(target(EV_DRAIN_TIMEOUT, mode_set(MODE_DRAIN), 32'h1FFF, ARG_PAGES, 0, 0, 1));
+    targets.push_back(target(EV_CLASS_CUT, mode_set(MODE_DRAIN), 32'h0003_1FFF, ARG_VALUE, 0, 0, 1));
+  end
+  allowed = '{EV_DRAIN_TIMEOUT, EV_CLASS_CUT, EV_RETURN, EV_BOUNCE};
+  budget_fault(count, targets, entries);
+  if (psb_model::energy_count(cfg) < count)
+    tb_error($sformatf("%s: the energy rule alone would cut at %0d", label,
+                       psb_model::energy_count(cfg)));
+
+  returned = 0;
+  if (return_at != 0) begin
+    while (top_mode != MODE_DRAIN) @(posedge clk);
+    drain_at = cycle;
+    while (cycle < drain_at + return_at) @(posedge clk);
+    u_pmic.power_up();
+  end
+  wait_mode(MODE_SEALED, 4000000);
+  drain_at = budget_entered(MODE_DRAIN);
+  length = budget_entered(MODE_JOURNAL) - drain_at;
+  if (!budget_seal(cfg.generation, seal)) tb_fail($sformatf("%s: no seal on flash", label));
+  cut = budget_cut(label, entries, seal);
+  cfg.force_count = 1;
+  cfg.forced_count = cut;
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  data_pages = (cut + SLOTS - 1) / SLOTS;
+  foreach (targets[index]) begin
+    if (targets[index].code == EV_CLASS_CUT) begin
+      targets[index].first  = 32'(psb_model::class_cut_arg(dump));
+      targets[index].second = targets[index].first;
+    end
+  end
+  budget_finish(label, dump, targets, allowed);
+
+  expired = budget_pulse(EV_DRAIN_TIMEOUT, pulse, entry);
+  expiry = expired ? pulse : 0;
+  $display("[%0d] %s: DRAIN lasted %0d cycles, budget %0d, %0d of %0d entries dumped, time-out %s",
+           cycle, label, length, budget, cut, count, expired ? "logged" : "not logged");
+  if (want == 0 && (expired || cut < count))
+    tb_error($sformatf("%s: %0d of %0d entries dumped without an expiry", label, cut, count));
+  if (cut < count && !expired)
+    tb_error($sformatf("%s: entries skipped with no DRAIN_TIMEOUT", label));
+  if (expired) begin
+    budget_length(label, "DRAIN_TIMEOUT", drain_at, pulse, budget);
+    if (entry.mode != MODE_DRAIN)
+      tb_error($sformatf("%s: DRAIN_TIMEOUT logged in mode %0d", label, entry.mode));
+    if (entry.arg > data_pages)
+      tb_error($sformatf("%s: DRAIN_TIMEOUT with %0d pages issued, the dump has %0d data pages",
+                         label, entry.arg, data_pages));
+    if (CHANNELS == 16 && budget_value_at(budget_lanes, pulse) != 3)
+      tb_error($sformatf("%s: lanes with reads outstanding at the time-out: %b", label,
+                         budget_value_at(budget_lanes, pulse)));
+  end
+  cut_logged = budget_pulse(EV_CLASS_CUT, pulse, entry);
+  if (cut < count && (!cut_logged || entry.arg != 32'(psb_model::class_cut_arg(dump))))
+    tb_error($sformatf("%s: class cut %s, the first skipped entry gives %h", label,
+                       cut_logged ? entry_text(entry) : "not logged",
+                       psb_model::class_cut_arg(dump)));
+  if (cut == count && cut_logged) tb_error($sformatf("%s: class cut with nothing skipped", label));
+  if (budget != 0 && length > budget + 1 && !expired)
+    tb_error($sformatf("%s: DRAIN lasted %0d cycles past a budget of %0d without a time-out",
+                       label, length, budget));
+  if (return_at != 0) begin
+    if (!budget_pulse(EV_RETURN, returned, entry))
+      tb_error($sformatf("%s: no single RETURN logged", label));
+    else if (entry.mode != MODE_DRAIN)
+      tb_error($sformatf("%s: RETURN logged in mode %0d", label, entry.mode));
+  end
+  if (resume) budget_resume(dump, label);
+endtask
+
+// A first dump measures DRAIN, and a budget of half that cuts the second
+task automatic test_budget_drain();
+  longint unsigned length;
+  longint unsigned expiry;
+  longint unsigned returned;
+  int cut;
+  drain_budget_run("DRAIN without expiry", 520, 200, 0, 0, 0, 0, length, cut, expiry, returned);
+  drain_budget_run("DRAIN budget", 521, 200, int'(length / 2), 1, 1, 0, length, cut, expiry,
+                   returned);
+  if (cut == 0 || cut >= 200)
+    tb_error($sformatf("DRAIN budget: %0d of 200 entries dumped, not cut in the middle", cut));
+endtask
+
+task automatic test_large_budget_drain();
+  longint unsigned length;
+  longint unsigned expiry;
+  longint unsigned returned;
+  int cut;
+  drain_budget_run("large DRAIN without expiry", 530, 400, 0, 0, 0, 0, length, cut, expiry,
+                   returned);
+  drain_budget_run("large DRAIN budget", 531, 400, int'(length / 2), 1, 1, 0, length, cut, expiry,
+                   returned);
+  if (cut == 0 || cut >= 400)
+    tb_error($sformatf("large DRAIN budget: %0d of 400 entries dumped, not cut in the middle", cut));
+endtask
+
+// Journal
+
+// Eight journal pages, one bitmap page and two tag pages. The journal
+// pages issued before the expiry come from the seal, and the bitmap and
+// tag pages must follow them.
+task automatic journal_budget_run(string label, bit [31:0] generation, int budget, int want,
+                                  bit resume, output longint unsigned length, output int issued);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  beat_t seal[];
+  longint unsigned journal_at;
+  longint unsigned pulse;
+  log_record_t entry;
+  int allowed[$];
+  int pages;
+  bit expired;
+
+  dump_knobs();
+  default_config();
+  cfg.generation = generation;
+  cfg.journal_size = 32'h0004_0000;
+  cfg.journal_start = 32'h0000_1000;
+  cfg.journal_end = 32'h0002_1000;
+  pages = psb_model::journal_pages_of(cfg);
+  budget_bring_up(0);
+  if (budget != 0) u_apb.write(REG_JOURNAL_BUDGET, budget);
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  if (want == 1)
+    targets.push_back(target(EV_JOURNAL_TIMEOUT, mode_set(MODE_JOURNAL), 32'h1FFF, ARG_PAGES, 0, 0,
+                             1));
+  allowed = '{EV_JOURNAL_TIMEOUT, EV_JOURNAL_TRUNC};
+  budget_fault(20, targets, entries);
+  wait_mode(MODE_SEALED, 2000000);
+  journal_at = budget_entered(MODE_JOURNAL);
+  length = budget_entered(MODE_SEAL) - journal_at;
+  if (!budget_seal(cfg.generation, seal)) tb_fail($sformatf("%s: no seal on flash", label));
+  issued = payload_word(seal, 5) [31:0];
+  if (issued > pages)
+    tb_error($sformatf("%s: %0d journal pages in the seal, the tail has %0d", label, issued, pages));
+  cfg.force_journal = 1;
+  cfg.forced_journal = issued;
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  budget_finish(label, dump, targets, allowed);
+
+  expired = budget_pulse(EV_JOURNAL_TIMEOUT, pulse, entry);
+  $display("[%0d] %s: JOURNAL lasted %0d cycles, budget %0d, %0d of %0d journal pages, time-out %s",
+           cycle, label, length, budget, issued, pages, expired ? "logged" : "not logged");
+  if (want == 0 && (expired || issued < pages))
+    tb_error($sformatf("%s: %0d of %0d journal pages without an expiry", label, issued, pages));
+  if (issued < pages && !expired)
+    tb_error($sformatf("%s: journal cut with no JOURNAL_TIMEOUT", label));
+  if (expired) begin
+    budget_length(label, "JOURNAL_TIMEOUT", journal_at, pulse, budget);
+    if (entry.arg != dump.data_end + issued && entry.arg + 1 != dump.data_end + issued)
+      tb_error($sformatf("%s: JOURNAL_TIMEOUT with %0d pages issued, %0d data and %0d journal pages",
+                         label, entry.arg, dump.data_end, issued));
+  end
+  if (resume) budget_resume(dump, label);
+endtask
+
+task automatic test_budget_journal();
+  longint unsigned length;
+  int issued;
+  journal_budget_run("JOURNAL without expiry", 540, 0, 0, 0, length, issued);
+  journal_budget_run("JOURNAL budget", 541, int'(length / 2), 1, 1, length, issued);
+  if (issued == 0 || issued >= 8)
+    tb_error($sformatf("JOURNAL budget: %0d of 8 journal pages, not cut in the middle", issued));
+endtask
+
+// Seal
+
+// The budget runs out while SEAL waits for the pages before the seal, or
+// while the seal page itself programs. The seal is still written, the dump
+// is complete, and a later fault in SEALED starts nothing.
+task automatic seal_budget_run(string label, bit [31:0] generation, int budget,
+                               bit during_program, output longint unsigned seal_wait);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  longint unsigned seal_at;
+  longint unsigned pulse;
+  longint unsigned seal_cmd;
+  longint unsigned seal_done;
+  log_record_t entry;
+  int allowed[$];
+  int count;
+
+  dump_knobs();
+  default_config();
+  cfg.generation = generation;
+  budget_bring_up(0);
+  u_apb.write(REG_SEAL_BUDGET, budget);
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  targets.push_back(target(EV_SEAL_TIMEOUT, mode_set(MODE_SEAL), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+  budget_fault(12, targets, entries);
+  wait_mode(MODE_SEALED, 1000000);
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  targets[1].first  = dump.n;
+  targets[1].second = dump.n;
+  seal_at = budget_entered(MODE_SEAL);
+  seal_cmd = 0;
+  seal_done = 0;
+  foreach (progs[index]) begin
+    if (progs[index].magic && progs[index].generation == generation &&
+        progs[index].ptype == PT_SEAL) begin
+      seal_cmd  = progs[index].cmd_cycle;
+      seal_done = progs[index].sts_cycle;
+    end
+  end
+  seal_wait = seal_cmd - seal_at;
+  budget_finish(label, dump, targets, allowed);
+  $display("[%0d] %s: seal issued %0d and completed %0d cycles into SEAL, budget %0d", cycle,
+           label, seal_cmd - seal_at, seal_done - seal_at, budget);
+  if (budget_pulse(EV_SEAL_TIMEOUT, pulse, entry)) begin
+    budget_length(label, "SEAL_TIMEOUT", seal_at, pulse, budget);
+    if (during_program && (pulse <= seal_cmd || pulse >= seal_done))
+      tb_error($sformatf("%s: SEAL_TIMEOUT in cycle %0d, the seal programs from %0d to %0d", label,
+                         pulse, seal_cmd, seal_done));
+  end
+
+  // a complete dump: a fault after a power return starts nothing
+  if (psb_model::repeat_on_fault(dump) != RP_NOTHING)
+    tb_error($sformatf("%s: the model starts a repeat dump", label));
+  power_return();
+  fault_qualified();
+  wait_cycles(20000);
+  u_apb.expect_read(REG_STATUS, MODE_SEALED, 32'hF);
+  read_event_count(EV_REPEAT_DUMP, count);
+  if (count != 0) tb_error($sformatf("%s: a fault after a complete dump started a repeat", label));
+  expect_no_pages(generation + 1, label);
+  budget_resume(dump, label);
+endtask
+
+task automatic test_budget_seal();
+  longint unsigned seal_wait;
+  seal_budget_run("SEAL budget while waiting", 550, 60, 0, seal_wait);
+  seal_budget_run("SEAL budget while the seal programs", 551,
+                  int'(seal_wait) + flash_prog_time / 2, 1, seal_wait);
+endtask
+
+// Edges
+
+// Budgets around the cycle in which SHED, QUIESCE and DRAIN end on their
+// own. Two cycles or more below it the time-out must be logged, and two
+// or more above it must not. In between the specification leaves it open,
+// so the run is only checked for a consistent outcome.
+task automatic test_budget_edges();
+  longint unsigned length;
+  longint unsigned offset;
+  longint unsigned expiry;
+  longint unsigned returned;
+  bit expired;
+  int cut;
+  int natural;
+
+  // SHED: every domain acknowledges 40 cycles after its request
+  shed_budget_run("SHED on its own", 560, 65536, 40, 40, 0, 0, length, expired);
+  natural = int'(length);
+  for (int delta = -2; delta <= 2; delta++) begin
+    string label;
+    label = $sformatf("SHED budget %0d, natural end plus %0d", natural + delta, delta);
+    shed_budget_run(label, 561 + delta + 2, natural + delta, 40, 40,
+                    (delta <= -2) ? 1 : (delta >= 2) ? 0 : 2, 0, length, expired);
+    if (length > natural) tb_error($sformatf("%s: SHED lasted %0d cycles", label, length));
+  end
+
+  // QUIESCE: the acknowledgment comes 50 cycles after the request
+  quiesce_budget_run("QUIESCE on its own", 570, 65536, 50, 0, 0, offset, expired);
+  natural = int'(offset);
+  for (int delta = -2; delta <= 2; delta++) begin
+    quiesce_budget_run($sformatf("QUIESCE budget %0d, acknowledgment plus %0d", natural + delta, delta),
+                       571 + delta + 2, natural + delta, 50,
+                       (delta <= -2) ? 1 : (delta >= 2) ? 0 : 2, 0, offset, expired);
+  end
+
+  // DRAIN: fixed DRAM latency and no idle cycles in the models, so that
+  // the runs come close to the measured end
+  backpressure(0);
+  dram_latency_min = 60;
+  dram_latency_max = 60;
+  flash_prog_jitter = 0;
+  drain_budget_run("DRAIN on its own", 580, 40, 0, 0, 0, 0, length, cut, expiry, returned);
+  natural = int'(length);
+  for (int delta = -1; delta <= 1; delta++) begin
+    drain_budget_run($sformatf("DRAIN budget %0d, natural end plus %0d", natural + delta, delta),
+                     581 + delta + 1, 40, natural + delta, 2, 0, 0, length, cut, expiry, returned);
+  end
+endtask
+
+// Power returns in the cycle of an expiry. In SHED the return aborts the
+// dump back to ARMED, and a SHED_TIMEOUT decided in that cycle logs ARMED.
+// In DRAIN the return is only logged and the cut stands.
+task automatic test_budget_return();
+  longint unsigned delay;
+  longint unsigned length;
+  longint unsigned expiry;
+  longint unsigned returned;
+  longint unsigned return_at;
+  longint unsigned aim;
+  int offset;
+  int cut;
+  int hits;
+  int budget;
+
+  // SHED with no acknowledgment, and QUIESCE held so that no return
+  // reaches DRAIN. The first try comes back well after the expiry and
+  // gives its cycle, and the later ones walk the return up to it.
+  dump_knobs();
+  default_config();
+  cfg.generation = 590;
+  u_pm.set_all(-1);
+  u_host.quiesce_delay = -1;
+  budget = 200;
+  budget_bring_up(0);
+  u_apb.write(REG_DEBOUNCE_WINDOW, 1);
+  u_apb.write(REG_SHED_BUDGET, budget);
+  wait_sweep();
+  arm();
+  offset = -1;
+  hits = 0;
+  delay = budget + 40;
+  aim = 0;
+  for (int attempt = 0; attempt < 12 && hits == 0; attempt++) begin
+    log_record_t seen[$];
+    longint unsigned shed_at;
+    longint unsigned pulse;
+    longint unsigned back;
+    int timeouts;
+    mode_e after;
+    string step;
+    step = $sformatf("SHED return %0d cycles after the fault", delay);
+    drain_log(seen);
+    budget_history_reset();
+    fault_qualified();
+    wait_cycles(int'(delay));
+    u_pmic.power_up();
+    wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
+    while (top_mode inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE}) @(posedge clk);
+    after = top_mode;
+    wait_cycles(80);
+    drain_log(seen);
+    shed_at = budget_entered(MODE_SHED);
+    back = 0;
+    pulse = 0;
+    timeouts = 0;
+    foreach (seen[index]) begin
+      if (seen[index].code == EV_RETURN) back = reset_end_cycle + seen[index].stamp;
+      if (seen[index].code == EV_SHED_TIMEOUT) begin
+        pulse = reset_end_cycle + seen[index].stamp;
+        timeouts++;
+      end
+    end
+    $display("[%0d] %s: SHED from %0d, return in %0d, time-out in %0d, then mode %0d", cycle, step,
+             shed_at, back, pulse, after);
+    if (back == 0) tb_fail($sformatf("%s: no RETURN logged", step));
+    if (after != MODE_ARMED) tb_fail($sformatf("%s: mode %0d after a return before DRAIN", step,
+                                               after));
+    expect_no_pages(cfg.generation, step);
+    if (attempt == 0) begin
+      if (timeouts != 1) tb_fail($sformatf("%s: SHED_TIMEOUT logged %0d times", step, timeouts));
+      offset = int'(pulse - shed_at);
+      aim = delay - (back - pulse) - 2;
+      delay = aim;
+      reopen_checks();
+      continue;
+    end
+    if (back == shed_at + offset) begin
+      hits++;
+      foreach (seen[index]) $display("%s: log %s", step, entry_text(seen[index]));
+      if (timeouts != 1) tb_error($sformatf("%s: SHED_TIMEOUT logged %0d times", step, timeouts));
+      foreach (seen[index]) begin
+        if (seen[index].code == EV_SHED_TIMEOUT && seen[index].mode != MODE_ARMED)
+          tb_error($sformatf("%s: SHED_TIMEOUT in the abort cycle logged mode %0d", step,
+                             seen[index].mode));
+      end
+      if (!adm_ready) tb_error($sformatf("%s: admission closed after the abort", step));
+      if (shed_req != 0 || quiesce_req)
+        tb_error($sformatf("%s: shed %h or quiesce %0d still requested in ARMED", step, shed_req,
+                           quiesce_req));
+    end
+    reopen_checks();
+    if (back > shed_at + offset) break;
+    delay++;
+  end
+  if (hits == 0) tb_error("SHED return: no return met the expiry");
+
+  // DRAIN: the return is aimed at the expiry from the miss of the try
+  // before, three tries at most
+  hits = 0;
+  drain_budget_run("DRAIN for the return", 600, 120, 0, 0, 0, 0, length, cut, expiry, returned);
+  budget = int'(length / 2);
+  return_at = budget - 6;
+  for (int attempt = 0; attempt < 3 && hits == 0; attempt++) begin
+    drain_budget_run($sformatf("DRAIN return %0d cycles into DRAIN", return_at), 601 + attempt, 120,
+                     budget, 1, attempt == 2, return_at, length, cut, expiry, returned);
+    $display("[%0d] DRAIN return: expiry in %0d, return in %0d", cycle, expiry, returned);
+    if (expiry == 0 || returned == 0) break;
+    if (expiry == returned) hits++;
+    else return_at = return_at + expiry - returned;
+  end
+  if (hits == 0) tb_error("DRAIN return: no return met the expiry");
+endtask
+
+// Range checks
+
+// Last accepted and first refused value of a field: the refused write
+// gets PSLVERR and leaves the accepted value in place
+task automatic range_pair(string name, bit [15:0] addr, bit [31:0] accepted, bit [31:0] refused);
+  u_apb.write(addr, accepted);
+  u_apb.expect_read(addr, accepted);
+  u_apb.expect_error(1, addr, refused);
+  u_apb.expect_read(addr, accepted);
+endtask
+
+task automatic range_accept(bit [15:0] addr, bit [31:0] value);
+  u_apb.write(addr, value);
+  u_apb.expect_read(addr, value);
+endtask
+
+task automatic test_range_checks();
+  bit [31:0] value;
+  bit [31:0] status;
+  bit [15:0] budgets[5] = '{REG_SHED_BUDGET, REG_QUIESCE_BUDGET, REG_DRAIN_BUDGET,
+                            REG_JOURNAL_BUDGET, REG_SEAL_BUDGET};
+  bit [15:0] bases[3] = '{REG_CACHE_BASE_LO, REG_JOURNAL_BASE_LO, REG_BITMAP_BASE_LO};
+  bit [15:0] anywhere[8] = '{REG_PG_ENABLE, REG_V_DROPOUT, REG_CAP_COEFF, REG_STALE_TIMEOUT,
+                             REG_ENERGY_PER_ENTRY, REG_ENERGY_RESERVE, REG_GEN_MIN, REG_GEN_MAX};
+  bit [31:0] widest[8] = '{32'h3, 32'hFFF, 32'hFFFF, 32'hFFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                           32'hFFFF_FFFF, 32'hFFFF_FFFF};
+
+  default_config();
+  bring_up();
+  wait_sweep();
+
+  // windows
+  range_pair("FAULT_WINDOW low", REG_FAULT_WINDOW, 1, 0);
+  range_pair("FAULT_WINDOW high", REG_FAULT_WINDOW, 16'hFFFF, 32'h1_0000);
+  range_pair("DEBOUNCE_WINDOW low", REG_DEBOUNCE_WINDOW, 1, 0);
+  range_pair("DEBOUNCE_WINDOW high", REG_DEBOUNCE_WINDOW, 16'hFFFF, 32'h1_0000);
+  u_apb.write(REG_FAULT_WINDOW, 32);
+  u_apb.write(REG_DEBOUNCE_WINDOW, 32);
+
+  // filter shift
+  range_accept(REG_IIR_SHIFT, 0);
+  range_pair("IIR_SHIFT high", REG_IIR_SHIFT, 11, 12);
+  u_apb.expect_error(1, REG_IIR_SHIFT, 16);
+  u_apb.write(REG_IIR_SHIFT, 2);
+
+  // budgets and generation
+  foreach (budgets[index]) begin
+    range_pair("budget low", budgets[index], 1, 0);
+    range_accept(budgets[index], 32'hFFFF_FFFF);
+  end
+  range_pair("GENERATION low", REG_GENERATION, 1, 0);
+  range_accept(REG_GENERATION, 32'hFFFF_FFFF);
+
+  // channels, dies, pages per block
+  range_accept(REG_CHAN_ENABLE, 0);
+  range_pair("CHAN_ENABLE high", REG_CHAN_ENABLE, (32'h1 << CHANNELS) - 1, 32'h1 << CHANNELS);
+  u_apb.expect_error(1, REG_CHAN_ENABLE, 32'h1_0000);
+  range_pair("DIES low", REG_DIES, 1, 0);
+  range_pair("DIES high", REG_DIES, 4, 5);
+  u_apb.expect_error(1, REG_DIES, 8);
+  range_pair("PAGES_PER_BLOCK low", REG_PAGES_PER_BLOCK, 1, 0);
+  range_pair("PAGES_PER_BLOCK high", REG_PAGES_PER_BLOCK, 512, 513);
+  u_apb.expect_error(1, REG_PAGES_PER_BLOCK, 32'h400);
+
+  // base addresses, 1 KiB aligned
+  foreach (bases[index]) begin
+    range_pair("base low", bases[index], 32'h400, 32'h3FF);
+    u_apb.expect_error(1, bases[index], 32'h401);
+    range_pair("base high", bases[index], 32'hFFFF_FC00, 32'hFFFF_FFFF);
+  end
+
+  // journal ring: the pointers stay inside it
+  range_pair("JOURNAL_SIZE low", REG_JOURNAL_SIZE, 1024, 0);
+  u_apb.expect_error(1, REG_JOURNAL_SIZE, 1023);
+  u_apb.expect_error(1, REG_JOURNAL_SIZE, 1025);
+  range_pair("JOURNAL_SIZE high", REG_JOURNAL_SIZE, 32'hFFFF_FC00, 32'hFFFF_FFFF);
+  range_pair("JOURNAL_SIZE multiple", REG_JOURNAL_SIZE, 32'h1_0000, 32'h1_0000 + 512);
+  range_accept(REG_JOURNAL_START, 0);
+  range_pair("JOURNAL_START high", REG_JOURNAL_START, 32'hFFFF, 32'h1_0000);
+  range_accept(REG_JOURNAL_END, 0);
+  range_pair("JOURNAL_END high", REG_JOURNAL_END, 32'hFFFF, 32'h1_0000);
+  u_apb.write(REG_JOURNAL_START, 32'h2400);
+  u_apb.write(REG_JOURNAL_END, 32'h5000);
+  range_pair("JOURNAL_SIZE above JOURNAL_END", REG_JOURNAL_SIZE, 32'h5400, 32'h5000);
+  u_apb.write(REG_JOURNAL_END, 32'h1000);
+  range_pair("JOURNAL_SIZE above JOURNAL_START", REG_JOURNAL_SIZE, 32'h2800, 32'h2400);
+  u_apb.write(REG_JOURNAL_SIZE, 32'h1_0000);
+  range_accept(REG_JOURNAL_FULL, 1);
+  u_apb.expect_error(1, REG_JOURNAL_FULL, 2);
+  u_apb.write(REG_JOURNAL_FULL, 0);
+
+  // bitmap length
+  range_pair("BITMAP_LEN low", REG_BITMAP_LEN, 0, 1);
+  range_pair("BITMAP_LEN high", REG_BITMAP_LEN, 65536, 65537);
+  u_apb.expect_error(1, REG_BITMAP_LEN, 65536 + 1024);
+
+  // scan count: the list holds 256 entries
+  range_accept(REG_SCAN_COUNT, 0);
+  range_pair("SCAN_COUNT high", REG_SCAN_COUNT, 256, 257);
+  u_apb.expect_error(1, REG_SCAN_COUNT, 511);
+  u_apb.expect_error(1, REG_SCAN_COUNT, 512);
+
+  // fields without a range take every value of their bits
+  foreach (anywhere[index]) begin
+    range_accept(anywhere[index], 0);
+    if (widest[index] == 32'hFFFF_FFFF) range_accept(anywhere[index], widest[index]);
+    else range_pair("widest value", anywhere[index], widest[index], widest[index] + 1);
+  end
+
+  // only CHAN_ENABLE and PG_ENABLE feed CFG_OK
+  u_apb.write(REG_PG_ENABLE, 0);
+  u_apb.write(REG_CHAN_ENABLE, 0);
+  u_apb.expect_read(REG_STATUS, 0, STATUS_CFG_OK);
+  u_apb.write(REG_PG_ENABLE, 3);
+  u_apb.expect_read(REG_STATUS, 0, STATUS_CFG_OK);
+  u_apb.write(REG_CHAN_ENABLE, (32'h1 << CHANNELS) - 1);
+  u_apb.expect_read(REG_STATUS, STATUS_CFG_OK, STATUS_CFG_OK);
+
+  // pool window words
+  range_pair("POOL_BLOCK", pool_block_addr(CHANNELS - 1, 3, 15), 32'hFFF, 32'h1000);
+  range_accept(pool_count_addr(0, 0), 0);
+  range_pair("POOL_COUNT", pool_count_addr(0, 0), 16, 17);
+  u_apb.expect_error(1, pool_count_addr(0, 0), 32);
+  range_pair("POOL_RESERVE channel", pool_reserve_addr(3),
+             32'h8000_0000 | (32'(CHANNELS - 1) << 16) | (3 << 12) | 32'hFFF,
+             32'h8000_0000 | (32'(CHANNELS) << 16));
+  u_apb.expect_error(1, pool_reserve_addr(3), 32'(CHANNELS) << 16);
+  u_apb.expect_error(1, pool_reserve_addr(3), 32'h0000_4000);
+  u_apb.expect_error(1, pool_reserve_addr(3), 32'h4000_0000);
+  u_apb.write(pool_reserve_addr(3), 0);
+
+  // scan list words
+  range_pair("scan list channel", SCAN_BASE + 16'(4 * 255),
+             (32'(CHANNELS - 1) << 16) | (3 << 12) | 32'hFFF, 32'(CHANNELS) << 16);
+  u_apb.expect_error(1, SCAN_BASE, 32'h0010_0000);
+  u_apb.expect_error(1, SCAN_BASE, 32'h0000_4000);
+
+  // the journal pointers are checked in every mode, here in ARMED
+  write_config();
+  load_pool();
+  arm();
+  u_apb.read(REG_STATUS, status);
+  if (status[3:0] != MODE_ARMED) tb_error($sformatf("STATUS %h after ARM", status));
+  range_pair("JOURNAL_END in ARMED", REG_JOURNAL_END, cfg.journal_size - 1, cfg.journal_size);
+  range_pair("JOURNAL_START in ARMED", REG_JOURNAL_START, cfg.journal_size - 1,
+             cfg.journal_size);
+  u_apb.expect_error(1, REG_JOURNAL_SIZE, 32'h2_0000);
+  u_apb.expect_read(REG_JOURNAL_SIZE, cfg.journal_size);
+  u_apb.read(REG_CMD_STATUS, value);
+  $display("[%0d] range checks done, CMD_STATUS %h", cycle, value);
+endtask
