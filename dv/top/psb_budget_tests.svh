@@ -427,8 +427,10 @@ task automatic drain_budget_run(string label, bit [31:0] generation, int count, 
     tb_error($sformatf("%s: entries skipped with no DRAIN_TIMEOUT", label));
   if (expired) begin
     budget_length(label, "DRAIN_TIMEOUT", drain_at, pulse, budget);
-    if (entry.mode != MODE_DRAIN)
-      tb_error($sformatf("%s: DRAIN_TIMEOUT logged in mode %0d", label, entry.mode));
+    // an expiry decided in the last cycle of DRAIN pulses with JOURNAL
+    if (entry.mode != ((pulse == drain_at + length) ? MODE_JOURNAL : MODE_DRAIN))
+      tb_error($sformatf("%s: DRAIN_TIMEOUT logged in mode %0d in cycle %0d of DRAIN", label,
+                         entry.mode, pulse - drain_at));
     if (entry.arg > data_pages)
       tb_error($sformatf("%s: DRAIN_TIMEOUT with %0d pages issued, the dump has %0d data pages",
                          label, entry.arg, data_pages));
@@ -703,7 +705,7 @@ task automatic test_budget_return();
   hits = 0;
   delay = budget + 40;
   aim = 0;
-  for (int attempt = 0; attempt < 12 && hits == 0; attempt++) begin
+  for (int attempt = 0; attempt < 12; attempt++) begin
     log_record_t seen[$];
     longint unsigned shed_at;
     longint unsigned pulse;
@@ -742,30 +744,52 @@ task automatic test_budget_return();
     if (attempt == 0) begin
       if (timeouts != 1) tb_fail($sformatf("%s: SHED_TIMEOUT logged %0d times", step, timeouts));
       offset = int'(pulse - shed_at);
-      aim = delay - (back - pulse) - 2;
+      aim = delay - (back - pulse) - 3;
       delay = aim;
       reopen_checks();
       continue;
     end
-    if (back == shed_at + offset) begin
+    foreach (seen[index]) $display("%s: log %s", step, entry_text(seen[index]));
+    if (back < shed_at + offset - 1 && timeouts != 0)
+      tb_error($sformatf("%s: SHED_TIMEOUT logged after a return before the expiry", step));
+
+    // the return in the last cycle of SHED, which decides the time-out:
+    // the abort wins and the time-out logs ARMED
+    if (back == shed_at + offset - 1) begin
       hits++;
-      foreach (seen[index]) $display("%s: log %s", step, entry_text(seen[index]));
       if (timeouts != 1) tb_error($sformatf("%s: SHED_TIMEOUT logged %0d times", step, timeouts));
       foreach (seen[index]) begin
         if (seen[index].code == EV_SHED_TIMEOUT && seen[index].mode != MODE_ARMED)
-          tb_error($sformatf("%s: SHED_TIMEOUT in the abort cycle logged mode %0d", step,
+          tb_error($sformatf("%s: SHED_TIMEOUT decided in the abort cycle logged mode %0d", step,
                              seen[index].mode));
       end
-      if (!adm_ready) tb_error($sformatf("%s: admission closed after the abort", step));
-      if (shed_req != 0 || quiesce_req)
-        tb_error($sformatf("%s: shed %h or quiesce %0d still requested in ARMED", step, shed_req,
-                           quiesce_req));
     end
+
+    // the return in the first cycle of QUIESCE, where the time-out pulses
+    if (back == shed_at + offset) begin
+      hits++;
+      if (timeouts != 1) tb_error($sformatf("%s: SHED_TIMEOUT logged %0d times", step, timeouts));
+      foreach (seen[index]) begin
+        if (seen[index].code inside {EV_SHED_TIMEOUT, EV_RETURN} &&
+            seen[index].mode != MODE_QUIESCE)
+          tb_error($sformatf("%s: %s, expected in QUIESCE", step, entry_text(seen[index])));
+      end
+    end
+    foreach (seen[index]) begin
+      if (seen[index].code == EV_SHED_TIMEOUT &&
+          seen[index].arg != 32'(budget_value_at(budget_shed_open, pulse)))
+        tb_error($sformatf("%s: SHED_TIMEOUT argument %h, requested and open domains %h", step,
+                           seen[index].arg, budget_value_at(budget_shed_open, pulse)));
+    end
+    if (!adm_ready) tb_error($sformatf("%s: admission closed after the abort", step));
+    if (shed_req != 0 || quiesce_req)
+      tb_error($sformatf("%s: shed %h or quiesce %0d still requested in ARMED", step, shed_req,
+                         quiesce_req));
     reopen_checks();
-    if (back > shed_at + offset) break;
+    if (back >= shed_at + offset) break;
     delay++;
   end
-  if (hits == 0) tb_error("SHED return: no return met the expiry");
+  if (hits != 2) tb_error($sformatf("SHED return: %0d of the two cycles around the expiry met", hits));
 
   // DRAIN: the return is aimed at the expiry from the miss of the try
   // before, three tries at most
