@@ -190,6 +190,13 @@ task automatic budget_finish(string label, model_dump dump, ref irq_target_t tar
   tb_check::check_dump(dump);
   check_dump_registers(dump);
   expect_incomplete(dump.incomplete(), label);
+
+  // FENCE has no budget of its own. Admission closes within 3 cycles of the
+  // fault (a_fence), and the cycle SHED begins is printed only.
+  $display("[%0d] %s: FENCE from the fault in cycle %0d to SHED in %0d", cycle, label,
+           fault_cycle, budget_entered(MODE_SHED));
+  if (budget_entered(MODE_FENCE) == 0 || budget_entered(MODE_SHED) <= fault_cycle)
+    tb_error($sformatf("%s: the dump did not pass through FENCE into SHED", label));
   irq_check(label, 1, targets);
   budget_log_codes(label, targets, allowed);
 endtask
