@@ -316,6 +316,15 @@ module psb_ckpt_journal
   assert property (p_journal_bound)
   else $error("psb_ckpt_journal more journal pages than the 2 MiB limit allows");
 
+  // the registers keep both pointers inside the ring
+  property p_snapshot_in_ring;
+    @(posedge i_clk) disable iff (!i_rst_n) i_snap |-> (i_cfg.journal_start < i_cfg.journal_size) &&
+        (i_cfg.journal_end < i_cfg.journal_size);
+  endproperty
+  a_snapshot_in_ring :
+  assert property (p_snapshot_in_ring)
+  else $error("psb_ckpt_journal pointer outside the ring at the snapshot");
+
   property p_ring_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) o_page_valid && o_page_type == PT_JOURNAL |->
         ring_r < size_r;

@@ -5,6 +5,8 @@
 // through a one-entry holding register, busy until seq reports the status.
 module psb_regs
   import psb_pkg::*;
+  import psb_fq_pkg::POOL_LIST;
+  import psb_resume_pkg::LIST_ENTRIES;
 #(
     parameter int CHANNELS = 8,
     parameter int DIES     = 4,
@@ -147,6 +149,32 @@ module psb_regs
   localparam int POOL_RESERVES = 4;
   localparam int SCAN_WORD_W = 13;
 
+  // fields of the block address words, reserve and scan list alike
+  localparam int WORD_DIE_LSB = 12;
+  localparam int WORD_CHAN_LSB = 16;
+  localparam logic [APB_DATA_W-1:0] BLOCK_FIELD = APB_DATA_W'((1 << BLOCK_W) - 1);
+  localparam logic [APB_DATA_W-1:0] PLACE_FIELDS = BLOCK_FIELD |
+      (APB_DATA_W'((1 << DIE_W) - 1) << WORD_DIE_LSB) |
+      (APB_DATA_W'((1 << CHAN_W) - 1) << WORD_CHAN_LSB);
+  localparam logic [APB_DATA_W-1:0] RESERVE_FIELDS = PLACE_FIELDS | (APB_DATA_W'(1) << 31);
+
+  function automatic logic place_ok(logic [APB_DATA_W-1:0] data, logic [APB_DATA_W-1:0] fields);
+    return ((data & ~fields) == '0) && (32'(data[WORD_CHAN_LSB+:CHAN_W]) < CHANNELS);
+  endfunction
+
+  // values a pool window write may carry, by word
+  function automatic logic pool_value_ok(logic [POOL_WORD_W-1:0] word, logic [APB_DATA_W-1:0] data);
+    if (32'(word) < POOL_COUNT_BASE) return (data & ~BLOCK_FIELD) == '0;
+    if (32'(word) < POOL_RESERVE_BASE) return data <= APB_DATA_W'(POOL_LIST);
+    return place_ok(data, RESERVE_FIELDS);
+  endfunction
+
+  // Only the scan list words are checked. The rest of the window reads as
+  // zero or as the manifest and ignores writes.
+  function automatic logic scan_value_ok(logic [SCAN_WORD_W-1:0] word, logic [APB_DATA_W-1:0] data);
+    return (32'(word) >= LIST_ENTRIES) || place_ok(data, PLACE_FIELDS);
+  endfunction
+
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_WINDOW_REQUEST,
@@ -207,6 +235,7 @@ module psb_regs
   logic        [POOL_WORD_W-1:0] pool_word;
   logic        [SCAN_WORD_W-1:0] scan_word;
   logic                          pool_word_ok;
+  logic                          window_value_ok;
   logic                          config_open;
   logic                          window_refused;
   logic                          control_write;
@@ -256,7 +285,13 @@ module psb_regs
     end
   end
 
-  assign window_refused = (pool_access && !pool_word_ok) || (i_pwrite && !config_open);
+  always_comb begin
+    if (pool_access) window_value_ok = pool_value_ok(pool_word, i_pwdata);
+    else window_value_ok = scan_value_ok(scan_word, i_pwdata);
+  end
+
+  assign window_refused = (pool_access && !pool_word_ok) ||
+      (i_pwrite && (!config_open || !window_value_ok));
 
   // read-only status
   always_comb begin
@@ -605,6 +640,20 @@ module psb_regs
   a_window_answered :
   assert property (p_window_answered)
   else $error("psb_regs window answer late");
+
+  // forwarded writes carry only values the layout takes
+  logic sva_win_value_ok;
+  always_comb begin
+    if (win_scan_r) sva_win_value_ok = scan_value_ok(SCAN_WORD_W'(win_addr_r), win_wdata_r);
+    else sva_win_value_ok = pool_value_ok(POOL_WORD_W'(win_addr_r), win_wdata_r);
+  end
+
+  property p_window_write_legal;
+    @(posedge i_clk) disable iff (!i_rst_n) win_valid_r && win_write_r |-> sva_win_value_ok;
+  endproperty
+  a_window_write_legal :
+  assert property (p_window_write_legal)
+  else $error("psb_regs window write with a value the layout refuses");
 
   property p_cmd_done_expected;
     @(posedge i_clk) disable iff (!i_rst_n) i_cmd_done |-> cmd_busy_r && !cmd_valid_r;

@@ -1,10 +1,11 @@
 // Configuration registers. Each register holds one field of cfg_t from bit
-// 0 up, and a write is refused when it sets a bit above the field, fails the
-// field's range check, or arrives outside IDLE or during a command. We build
-// the written configuration in one pass over the map and keep it only when
-// the write is allowed.
+// 0 up, and a write is refused when it sets a bit above the field, falls
+// outside the range the units can use, or arrives outside IDLE or during a
+// command. We build the written configuration in one pass over the map and
+// keep it only when the write is allowed.
 module psb_regs_cfg
   import psb_pkg::*;
+  import psb_resume_pkg::LIST_ENTRIES;
 #(
     parameter int CHANNELS = 8,
     parameter int DIES     = 4
@@ -76,6 +77,11 @@ module psb_regs_cfg
   localparam int ADDR_HI_W = AXI_ADDR_W - 32;
   localparam int RANGE_ALIGN_W = $clog2(BURST_BYTES);
   localparam int PAGES_PER_BLOCK_MAX = 2 ** PAGE_W;
+
+  // The filter difference has 13 signed bits, so a shift of 12 or more
+  // rounds every rise to zero and the filter never follows the voltage up.
+  localparam int IIR_SHIFT_MAX = 11;
+
   localparam logic [MAX_CHANNELS-1:0] CHAN_LEGAL = MAX_CHANNELS'((33'd1 << CHANNELS) - 1);
 
   localparam cfg_t CFG_RESET = '{
@@ -122,20 +128,11 @@ module psb_regs_cfg
     return (width >= APB_DATA_W) ? '1 : APB_DATA_W'((64'd1 << width) - 1);
   endfunction
 
-  // The check reads only the fields that ARM depends on.
+  // The write checks keep every single-field condition of a dump, which
+  // leaves ARM the two enable masks that a write may clear.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic config_valid(cfg_t cfg);
-    logic geometry_ok;
-    logic ranges_ok;
-    logic budgets_ok;
-    geometry_ok = (cfg.chan_enable != '0) && ((cfg.chan_enable & ~CHAN_LEGAL) == '0) &&
-        (cfg.dies != '0) && (32'(cfg.dies) <= DIES) && (cfg.pages_per_block != '0) &&
-        (32'(cfg.pages_per_block) <= PAGES_PER_BLOCK_MAX);
-    ranges_ok = (cfg.journal_size != '0) && (cfg.journal_size[RANGE_ALIGN_W-1:0] == '0) &&
-        (cfg.bitmap_len[RANGE_ALIGN_W-1:0] == '0) && (cfg.bitmap_len <= BITMAP_MAX_BYTES);
-    budgets_ok = (cfg.shed_budget != '0) && (cfg.quiesce_budget != '0) &&
-        (cfg.drain_budget != '0) && (cfg.journal_budget != '0) && (cfg.seal_budget != '0);
-    return geometry_ok && ranges_ok && budgets_ok && (cfg.pg_enable != '0);
+    return (cfg.chan_enable != '0) && (cfg.pg_enable != '0);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -181,6 +178,7 @@ module psb_regs_cfg
       end
       OFS_IIR_SHIFT: begin
         field_mask            = low_mask($bits(cfg_r.iir_shift));
+        range_bad             = (i_wdata > APB_DATA_W'(IIR_SHIFT_MAX));
         rdata                 = APB_DATA_W'(cfg_r.iir_shift);
         cfg_written.iir_shift = i_wdata[$bits(cfg_r.iir_shift)-1:0];
       end
@@ -235,22 +233,27 @@ module psb_regs_cfg
       end
 
       OFS_SHED_BUDGET: begin
+        range_bad               = (i_wdata == '0);
         rdata                   = cfg_r.shed_budget;
         cfg_written.shed_budget = i_wdata;
       end
       OFS_QUIESCE_BUDGET: begin
+        range_bad                  = (i_wdata == '0);
         rdata                      = cfg_r.quiesce_budget;
         cfg_written.quiesce_budget = i_wdata;
       end
       OFS_DRAIN_BUDGET: begin
+        range_bad                = (i_wdata == '0);
         rdata                    = cfg_r.drain_budget;
         cfg_written.drain_budget = i_wdata;
       end
       OFS_JOURNAL_BUDGET: begin
+        range_bad                  = (i_wdata == '0);
         rdata                      = cfg_r.journal_budget;
         cfg_written.journal_budget = i_wdata;
       end
       OFS_SEAL_BUDGET: begin
+        range_bad               = (i_wdata == '0);
         rdata                   = cfg_r.seal_budget;
         cfg_written.seal_budget = i_wdata;
       end
@@ -268,6 +271,7 @@ module psb_regs_cfg
         cfg_written.energy_reserve = i_wdata;
       end
       OFS_GENERATION: begin
+        range_bad              = (i_wdata == '0);
         rdata                  = cfg_r.generation;
         cfg_written.generation = i_wdata;
       end
@@ -292,6 +296,7 @@ module psb_regs_cfg
       end
 
       OFS_CACHE_BASE_LO: begin
+        range_bad                    = (i_wdata[RANGE_ALIGN_W-1:0] != '0);
         rdata                        = cfg_r.cache_base[31:0];
         cfg_written.cache_base[31:0] = i_wdata;
       end
@@ -301,6 +306,7 @@ module psb_regs_cfg
         cfg_written.cache_base[AXI_ADDR_W-1:32] = i_wdata[ADDR_HI_W-1:0];
       end
       OFS_JOURNAL_BASE_LO: begin
+        range_bad                      = (i_wdata[RANGE_ALIGN_W-1:0] != '0);
         rdata                          = cfg_r.journal_base[31:0];
         cfg_written.journal_base[31:0] = i_wdata;
       end
@@ -310,17 +316,20 @@ module psb_regs_cfg
         cfg_written.journal_base[AXI_ADDR_W-1:32] = i_wdata[ADDR_HI_W-1:0];
       end
       OFS_JOURNAL_SIZE: begin
-        range_bad                = (i_wdata[RANGE_ALIGN_W-1:0] != '0);
-        rdata                    = cfg_r.journal_size;
+        range_bad = (i_wdata[RANGE_ALIGN_W-1:0] != '0) || (i_wdata <= cfg_r.journal_start) ||
+            (i_wdata <= cfg_r.journal_end);
+        rdata = cfg_r.journal_size;
         cfg_written.journal_size = i_wdata;
       end
       OFS_JOURNAL_START: begin
         any_mode                  = 1'b1;
+        range_bad                 = (i_wdata >= cfg_r.journal_size);
         rdata                     = cfg_r.journal_start;
         cfg_written.journal_start = i_wdata;
       end
       OFS_JOURNAL_END: begin
         any_mode                = 1'b1;
+        range_bad               = (i_wdata >= cfg_r.journal_size);
         rdata                   = cfg_r.journal_end;
         cfg_written.journal_end = i_wdata;
       end
@@ -331,6 +340,7 @@ module psb_regs_cfg
         cfg_written.journal_full = i_wdata[0];
       end
       OFS_BITMAP_BASE_LO: begin
+        range_bad                     = (i_wdata[RANGE_ALIGN_W-1:0] != '0);
         rdata                         = cfg_r.bitmap_base[31:0];
         cfg_written.bitmap_base[31:0] = i_wdata;
       end
@@ -355,6 +365,7 @@ module psb_regs_cfg
       end
       OFS_SCAN_COUNT: begin
         field_mask             = low_mask($bits(cfg_r.scan_count));
+        range_bad              = (i_wdata > APB_DATA_W'(LIST_ENTRIES));
         rdata                  = APB_DATA_W'(cfg_r.scan_count);
         cfg_written.scan_count = i_wdata[$bits(cfg_r.scan_count)-1:0];
       end
@@ -403,11 +414,33 @@ module psb_regs_cfg
 
   property p_ranges_aligned;
     @(posedge i_clk) disable iff (!i_rst_n) (cfg_r.journal_size[RANGE_ALIGN_W-1:0] == '0) &&
-        (cfg_r.bitmap_len[RANGE_ALIGN_W-1:0] == '0) && (cfg_r.bitmap_len <= BITMAP_MAX_BYTES);
+        (cfg_r.bitmap_len[RANGE_ALIGN_W-1:0] == '0) && (cfg_r.bitmap_len <= BITMAP_MAX_BYTES) &&
+        (cfg_r.cache_base[RANGE_ALIGN_W-1:0] == '0) &&
+        (cfg_r.journal_base[RANGE_ALIGN_W-1:0] == '0) &&
+        (cfg_r.bitmap_base[RANGE_ALIGN_W-1:0] == '0);
   endproperty
   a_ranges_aligned :
   assert property (p_ranges_aligned)
   else $error("psb_regs_cfg unaligned range stored");
+
+  // the snapshot steps through the ring from the start pointer
+  property p_pointers_in_ring;
+    @(posedge i_clk) disable iff (!i_rst_n) (cfg_r.journal_start < cfg_r.journal_size) &&
+        (cfg_r.journal_end < cfg_r.journal_size);
+  endproperty
+  a_pointers_in_ring :
+  assert property (p_pointers_in_ring)
+  else $error("psb_regs_cfg journal pointer outside the ring");
+
+  property p_values_usable;
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(cfg_r.iir_shift) <= IIR_SHIFT_MAX) &&
+        (32'(cfg_r.scan_count) <= LIST_ENTRIES) && (cfg_r.generation != '0) &&
+        (cfg_r.shed_budget != '0) && (cfg_r.quiesce_budget != '0) && (cfg_r.drain_budget != '0) &&
+        (cfg_r.journal_budget != '0) && (cfg_r.seal_budget != '0);
+  endproperty
+  a_values_usable :
+  assert property (p_values_usable)
+  else $error("psb_regs_cfg unusable value stored");
 
   // configuration moves only in IDLE, apart from the journal pointers
   property p_frozen_when_closed;

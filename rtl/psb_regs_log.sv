@@ -349,6 +349,32 @@ module psb_regs_log
   assert property (p_drops_counted)
   else $error("psb_regs_log drop not counted");
 
+  // Sequencer events carry the mode they enter, while the resume engine's
+  // events pulse in the last cycle of RESUME.
+  property p_sealed_mode;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_SEALED] || i_events[EV_SEAL_FAIL] |->
+        i_mode == MODE_SEALED;
+  endproperty
+  a_sealed_mode :
+  assert property (p_sealed_mode)
+  else $error("psb_regs_log seal event outside SEALED");
+
+  property p_resume_mode;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_RESUME_DONE] ||
+        i_events[EV_RESUME_STOPPED] |-> i_mode == MODE_RESUME;
+  endproperty
+  a_resume_mode :
+  assert property (p_resume_mode)
+  else $error("psb_regs_log resume event outside RESUME");
+
+  property p_resume_ends;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_RESUME_DONE] ||
+        i_events[EV_RESUME_STOPPED] |=> i_mode == MODE_IDLE;
+  endproperty
+  a_resume_ends :
+  assert property (p_resume_ends)
+  else $error("psb_regs_log resume event not followed by IDLE");
+
   property p_unlisted_quiet;
     @(posedge i_clk) disable iff (!i_rst_n) i_events[EVENTS-1:LISTED_EVENTS] == '0;
   endproperty

@@ -495,8 +495,7 @@ module psb_resume_scan
 
   always_ff @(posedge i_clk) begin
     if (i_start && state_r == S_IDLE) begin
-      list_count_r  <= (i_cfg.scan_count > 9'(LIST_ENTRIES)) ? LIST_COUNT_W'(LIST_ENTRIES) :
-          LIST_COUNT_W'(i_cfg.scan_count);
+      list_count_r <= LIST_COUNT_W'(i_cfg.scan_count);
       block_pages_r <= (i_cfg.pages_per_block > PAGE_COUNT_W'(BLOCK_PAGES)) ?
           PAGE_COUNT_W'(BLOCK_PAGES) : i_cfg.pages_per_block;
       gen_min_r <= i_cfg.gen_min;
@@ -639,7 +638,15 @@ module psb_resume_scan
   assert property (p_one_in_flight)
   else $error("psb_resume_scan second read of its own issued while one is in flight");
 
-  // loop bounds
+  // loop bounds, with SCAN_COUNT above the list refused by the registers
+  property p_scan_count_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start && state_r == S_IDLE |->
+        32'(i_cfg.scan_count) <= LIST_ENTRIES;
+  endproperty
+  a_scan_count_fits :
+  assert property (p_scan_count_fits)
+  else $error("psb_resume_scan SCAN_COUNT above the scan list");
+
   property p_walk_bounded;
     @(posedge i_clk) disable iff (!i_rst_n) o_busy |-> (entry_r <= list_count_r) &&
         (32'(list_count_r) <= LIST_ENTRIES) && (page_r < block_pages_r || block_pages_r == '0) &&

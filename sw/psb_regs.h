@@ -252,6 +252,10 @@
 #define PSB_PAGES_PER_BLOCK_MAX 512u
 #define PSB_RANGE_ALIGN         1024u
 #define PSB_BITMAP_LEN_MAX      65536u
+#define PSB_IIR_SHIFT_MAX       11u
+#define PSB_SCAN_COUNT_MAX      256u
+/* base addresses (low words) must be multiples of PSB_RANGE_ALIGN, and the
+   journal pointers must stay below JOURNAL_SIZE */
 
 /* Reset values */
 #define PSB_RST_PG_ENABLE        0x3u
@@ -308,6 +312,7 @@
 
 #define PSB_POOL_BLOCK_MASK          0x00000FFFu
 #define PSB_POOL_COUNT_MASK          0x0000001Fu
+#define PSB_POOL_COUNT_MAX           16u
 #define PSB_POOL_RESERVE_VALID       0x80000000u
 #define PSB_POOL_RESERVE_CHAN_SHIFT  16
 #define PSB_POOL_RESERVE_CHAN_MASK   0x000F0000u
