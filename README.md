@@ -110,6 +110,9 @@ fixed seeds that target uses.
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
+| Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model | SHED and QUIESCE time out 301 and 401 cycles into budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,373 of 98,747 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,493 of 26,986 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, and the seal marks the journal truncated; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
+| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN (57,903 of 115,807 cycles), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
+| Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in, and budgets two cycles short time out while two cycles long do not; a DRAIN budget one cycle short of the 8,633-cycle DRAIN logs its time-out with JOURNAL and skips nothing; a return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
@@ -140,5 +143,5 @@ uses as it is.
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | Mutant m34 survives | drawn in place of m09, whose line went with the pass 2 read rework. It survived `top-resume_damage` in a run of that row alone. It only changes which waiting page goes first, an order the specification leaves free, no waiver is left and no equivalence check was run (`doc/mutants.rst`) |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
-| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
+| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
 | Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped), 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE), 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are in the specification but no test provokes them yet |
