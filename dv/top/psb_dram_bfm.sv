@@ -32,10 +32,18 @@ module psb_dram_bfm
     bit [39:0] addr;
     longint    ready_at;
     int        beat;
+    bit        stale;
   } burst_t;
 
   burst_t bursts[1<<AXI_ID_W][$];
   int outstanding;
+
+  // DRAM is not reset with the block, so reads accepted before a reset
+  // still return their beats after it
+  int stale_bursts;
+  int stale_beats_taken;
+  longint unsigned stale_first_taken;
+  bit stale_error;
   int current_id;
   int presented_id;
 
@@ -87,30 +95,48 @@ module psb_dram_bfm
     presented_id = -1;
   end
 
+  function automatic int lane_reads(int id);
+    int count;
+    count = 0;
+    foreach (bursts[id][index]) if (!bursts[id][index].stale) count++;
+    return count;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      foreach (bursts[id]) bursts[id].delete();
+      foreach (bursts[id]) begin
+        foreach (bursts[id][index]) begin
+          if (!bursts[id][index].stale) stale_bursts++;
+          bursts[id][index].stale = 1;
+        end
+      end
       outstanding  = 0;
-      current_id   = -1;
-      presented_id = -1;
       ar_hold_last = 0;
       o_arready <= 0;
-      o_rvalid  <= 0;
-      o_rlast   <= 0;
-    end else begin
-      // read data
-      if (o_rvalid && i_rready) begin
-        bursts[presented_id][0].beat++;
-        current_id = presented_id;
-        if (bursts[presented_id][0].beat == BEATS) begin
-          void'(bursts[presented_id].pop_front());
+    end
+
+    // read data
+    if (o_rvalid && i_rready) begin
+      bursts[presented_id][0].beat++;
+      current_id = presented_id;
+      if (bursts[presented_id][0].stale) begin
+        if (stale_beats_taken == 0) stale_first_taken = cycle;
+        stale_beats_taken++;
+      end
+      if (bursts[presented_id][0].beat == BEATS) begin
+        if (bursts[presented_id][0].stale) begin
+          stale_bursts--;
+        end else begin
           outstanding--;
           dram_bursts++;
-          current_id = -1;
         end
-        presented_id = -1;
+        void'(bursts[presented_id].pop_front());
+        current_id = -1;
       end
+      presented_id = -1;
+    end
 
+    if (i_rst_n) begin
       // read addresses
       if (i_arvalid && o_arready) begin
         if (i_arlen != AXI_LEN_W'(BEATS - 1) || i_arsize != 3'($clog2(
@@ -124,14 +150,22 @@ module psb_dram_bfm
                    i_arsize,
                    i_arburst
                    ));
-        bursts[i_arid].push_back(
-            '{i_araddr, longint'(cycle) + $urandom_range(dram_latency_max, dram_latency_min), 0});
+        foreach (bursts[i_arid][index])
+        if (bursts[i_arid][index].stale) begin
+          tb_error($sformatf(
+                   "read on ID %0d accepted while bursts from before the reset are still due on it",
+                   i_arid));
+          break;
+        end
+        bursts[i_arid].push_back('{i_araddr,
+                                   longint'(cycle) + $urandom_range(dram_latency_max, dram_latency_min),
+                                   0, 0});
         if (ar_record_on) ar_records.push_back('{int'(i_arid), i_araddr, cycle});
         outstanding++;
         if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
         if (outstanding > MAX_READS) tb_error($sformatf("%0d reads outstanding", outstanding));
-        if (bursts[i_arid].size() > LANE_READS)
-          tb_error($sformatf("%0d reads outstanding on lane %0d", bursts[i_arid].size(), i_arid));
+        if (lane_reads(i_arid) > LANE_READS)
+          tb_error($sformatf("%0d reads outstanding on lane %0d", lane_reads(i_arid), i_arid));
       end
 
       if (ar_hold_request > 0) begin
@@ -141,25 +175,26 @@ module psb_dram_bfm
       end
       if (cycle + 1 >= ar_hold_first && cycle + 1 <= ar_hold_last) o_arready <= 0;
       else o_arready <= urand_pct() >= dram_ar_idle_pct;
-      if (o_rvalid && !i_rready) begin
-        // hold the beat
+    end
+
+    // The beat presented holds while RREADY is low, which it is in reset
+    if (!o_rvalid || i_rready) begin
+      int id;
+      id = (urand_pct() >= dram_r_idle_pct) ? pick_id() : -1;
+      if (id >= 0 && cycle < bursts[id][0].ready_at) id = -1;
+      if (id >= 0) begin
+        bit [39:0] addr;
+        addr = bursts[id][0].addr + 40'(bursts[id][0].beat * BYTES);
+        presented_id = id;
+        o_rvalid <= 1;
+        o_rid <= AXI_ID_W'(id);
+        o_rdata <= beat_data(addr);
+        if (bursts[id][0].stale && stale_error) o_rresp <= 2'b10;
+        else o_rresp <= psb_model::dram_error(dram_errors, addr, addr + BYTES - 1) ? 2'b10 : 2'b00;
+        o_rlast <= bursts[id][0].beat == BEATS - 1;
       end else begin
-        int id;
-        id = (urand_pct() >= dram_r_idle_pct) ? pick_id() : -1;
-        if (id >= 0 && cycle < bursts[id][0].ready_at) id = -1;
-        if (id >= 0) begin
-          bit [39:0] addr;
-          addr = bursts[id][0].addr + 40'(bursts[id][0].beat * BYTES);
-          presented_id = id;
-          o_rvalid <= 1;
-          o_rid <= AXI_ID_W'(id);
-          o_rdata <= beat_data(addr);
-          o_rresp <= psb_model::dram_error(dram_errors, addr, addr + BYTES - 1) ? 2'b10 : 2'b00;
-          o_rlast <= bursts[id][0].beat == BEATS - 1;
-        end else begin
-          o_rvalid <= 0;
-          o_rlast  <= 0;
-        end
+        o_rvalid <= 0;
+        o_rlast  <= 0;
       end
     end
   end

@@ -778,3 +778,461 @@ task automatic test_repeat_idle_return();
   check_chain_dump(second, "G + 1 after the aborts");
   expect_event_count(EV_REPEAT_REFUSED, 0, "from IDLE");
 endtask
+
+// Reads still out at a reset
+
+// Reset in DRAIN with reads out, long enough that some bursts fall due
+// during it. Every beat of those reads comes back after the reset with an
+// error response, and the block must drop them all without poisoning or
+// logging anything. The dump after that and its log go against the model.
+task automatic test_reset_stale_reads();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  log_expect_t expect_list;
+  log_record_t seen[$];
+  longint unsigned start;
+  bit held;
+  int stale_reads;
+  int count;
+
+  default_config();
+  dram_latency_min = 150;
+  dram_latency_max = 400;
+  u_pmic.voltage(3000);
+  start_armed();
+  write_entries(48, -1, used);
+  u_host.wait_idle();
+
+  u_pmic.power_fail(2'b01);
+  wait_mode(MODE_DRAIN, 100000);
+  start = cycle;
+  while (u_dram.outstanding < 6) begin
+    @(posedge clk);
+    if (cycle - start > 200000) tb_fail("never 6 reads out in DRAIN");
+  end
+  u_dram.stale_error = 1;
+  u_host.drop_queues();
+  reset_block(300);
+  held = axi_rvalid;
+  stale_reads = u_dram.stale_bursts;
+  $display("[%0d] reset for 300 cycles with %0d reads out, a beat %s at its end", cycle,
+           stale_reads, either(held, "waiting", "not waiting"));
+  if (stale_reads == 0) tb_error("no read was out at the reset");
+  if (!held) tb_error("no beat was waiting when the reset ended");
+
+  // every beat of the old reads taken and dropped
+  start = cycle;
+  while (u_dram.stale_bursts != 0) begin
+    @(posedge clk);
+    if (cycle - start > 20000) tb_fail("the beats of the reads before the reset never drained");
+  end
+  $display("[%0d] %0d beats of %0d reads from before the reset taken, the first in cycle %0d",
+           cycle, u_dram.stale_beats_taken, stale_reads, u_dram.stale_first_taken);
+  if (held && u_dram.stale_first_taken != reset_end_cycle)
+    tb_error($sformatf(
+             "the beat waiting at the end of the reset was taken in cycle %0d, not %0d",
+             u_dram.stale_first_taken,
+             reset_end_cycle
+             ));
+  wait_cycles(80);
+  u_apb.expect_read(REG_EVENT_STATUS, 0);
+  u_apb.expect_read(REG_EVENT_COUNT0 + 16'(4 * EV_DRAM_ERROR), 0);
+  u_apb.expect_read(REG_LOG_STATUS, 0);
+  u_apb.expect_read(REG_DUMP_POISONED, 0);
+  u_dram.stale_error = 0;
+
+  // the next dump in fresh blocks
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK | STATUS_ENERGY_VALID, STATUS_PWR_OK | STATUS_ENERGY_VALID, 2000);
+  dump_energy = psb_model::energy_of(12'd3000, 12'd1024, 16'd256);
+  u_apb.expect_read(REG_ENERGY, dump_energy);
+  cfg.generation = 6;
+  pool_first_block = 300;
+  write_config();
+  load_pool();
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  wait_sweep();
+  arm();
+  used.delete();
+  write_entries(40, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  u_pmic.power_fail(2'b01);
+  wait_irq(600000);
+  u_apb.expect_read(REG_STATUS, MODE_SEALED, 32'hF);
+  u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
+  wait_cycles(80);
+  check_against_model(entries, dump);
+  if (dump.poisoned != 0) tb_error("the model poisons an entry, the test meant none");
+
+  // FAULT and SEALED only
+  expect_event(expect_list, EV_FAULT, MODE_ARMED, 4'hF, dump_energy);
+  expect_event(expect_list, EV_SEALED, MODE_SEAL, MODE_SEALED, 32'(dump.n));
+  read_event_count(EV_DRAM_ERROR, count);
+  if (count != 0) tb_error($sformatf("DRAM_ERROR counted %0d times", count));
+  drain_log(seen);
+  if (seen.size() != expect_list.expected.size())
+    tb_error($sformatf("%0d entries logged, expected %0d", seen.size(),
+                       expect_list.expected.size()));
+  foreach (seen[index]) begin
+    log_record_t want;
+    $display("log %0d: %s", index, entry_text(seen[index]));
+    if (index >= expect_list.expected.size()) continue;
+    want = expect_list.expected[index];
+    if (seen[index].code != want.code ||
+        seen[index].mode != want.mode && seen[index].mode != expect_list.alternate[index] ||
+        (seen[index].arg & expect_list.arg_mask[index]) != (want.arg & expect_list.arg_mask[index]))
+      tb_error($sformatf("log entry %0d: %s, expected %s", index, entry_text(seen[index]),
+                         entry_text(want)));
+  end
+  if (seen.size() != 0 && seen[0].stamp != 32'(fault_cycle - reset_end_cycle))
+    tb_error($sformatf("FAULT timestamp %0d, fault pulse at %0d", seen[0].stamp,
+                       fault_cycle - reset_end_cycle));
+endtask
+
+// A power return against a decision of the freeze cycle
+
+// Setup cycle of each APB transfer, with the mode of that cycle, and the
+// first cycle of the mode after a sequence before DRAIN
+longint unsigned apb_setup_cycle;
+mode_e apb_setup_mode;
+longint unsigned sequence_left;
+longint unsigned idle_left;
+mode_e sequence_mode_last;
+bit mode_trace = $test$plusargs("mode_trace");
+
+function automatic string either(bit condition, string when_set, string when_clear);
+  return condition ? when_set : when_clear;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && psel && !penable) begin
+    apb_setup_cycle = cycle;
+    apb_setup_mode  = top_mode;
+  end
+  if (sequence_mode_last inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE} &&
+      !(top_mode inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE}))
+    sequence_left = cycle;
+  if (sequence_mode_last == MODE_IDLE && top_mode != MODE_IDLE) idle_left = cycle;
+  if (rst_n && top_mode != sequence_mode_last && mode_trace)
+    $display("- [%0d] mode %0d", cycle, top_mode);
+  sequence_mode_last = top_mode;
+end
+
+typedef struct {
+  longint returned;
+  longint decided;
+  longint left;
+  mode_e  after;
+} meet_run_t;
+
+// Faults each with the power back one cycle later than the one before,
+// until a return falls after the freeze cycle F, counted in cycles after
+// the fault pulse. A dump that goes on enters DRAIN at F + 1, and a
+// refused repeat dump is back in its start mode at F + 1 when its return
+// comes later. A return before F aborts with nothing decided, so the
+// event of the freeze (REPEAT_REFUSED or JOURNAL_TRUNC) is not logged. A
+// return at F aborts and may or may not log it, and a refusal before a
+// later return must log it.
+task automatic meet_sweep(model_dump chain, mode_e origin, int decision, bit [31:0] generation,
+                          string label, output int hits, output int logged);
+  meet_run_t runs[$];
+  longint freeze;
+  int delay;
+  bit repeat_dump;
+  bit done;
+
+  repeat_dump = (origin != MODE_ARMED);
+  freeze = -1;
+  delay = 0;
+  done = 0;
+  hits = 0;
+  while (!done) begin
+    log_record_t seen[$];
+    meet_run_t run;
+    longint unsigned fault_at;
+    longint unsigned start;
+    longint fault_stamp;
+    int dumps_before;
+    int dumps;
+    string step;
+
+    step = $sformatf("%s, power back %0d cycles after the fault", label, delay);
+    drain_log(seen);
+    read_event_count(EV_REPEAT_DUMP, dumps_before);
+    fault_qualified();
+    fault_at = fault_cycle;
+    wait_cycles(delay);
+    u_pmic.power_up();
+    wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
+    start = cycle;
+    while (top_mode inside {MODE_FENCE, MODE_SHED, MODE_QUIESCE}) begin
+      @(posedge clk);
+      if (cycle - start > 200000) tb_fail($sformatf("%s: stuck in mode %0d", step, top_mode));
+    end
+    run.after = top_mode;
+    run.left  = longint'(sequence_left) - longint'(fault_at);
+    wait_cycles(80);
+
+    drain_log(seen);
+    run.returned = -1;
+    run.decided = -1;
+    fault_stamp = -1;
+    foreach (seen[index]) begin
+      if (seen[index].code == EV_FAULT) fault_stamp = seen[index].stamp;
+      if (seen[index].code == EV_RETURN) run.returned = seen[index].stamp;
+      if (seen[index].code == decision) run.decided = seen[index].stamp;
+    end
+    if (fault_stamp < 0 || run.returned < 0 || fault_stamp != longint'(fault_at - reset_end_cycle))
+      tb_fail($sformatf("%s: FAULT or RETURN missing from the log", step));
+    run.returned -= fault_stamp;
+    if (run.decided >= 0) run.decided -= fault_stamp;
+    runs.push_back(run);
+    $display("[%0d] %s: return %0d cycles after the fault pulse, event %0d %s, mode %0d from %0d",
+             cycle, step, run.returned, decision,
+             either(run.decided >= 0, $sformatf("logged at %0d", run.decided), "not logged"),
+             run.after, run.left);
+
+    if (run.after inside {MODE_DRAIN, MODE_JOURNAL, MODE_SEAL, MODE_SEALED} && !repeat_dump) begin
+      // the dump went on, so the freeze was the cycle before DRAIN
+      freeze = longint'(drain_entered) - 1 - longint'(fault_at);
+      if (run.returned <= freeze)
+        tb_error($sformatf("%s: DRAIN entered although the return came %0d cycles before it",
+                           step, longint'(drain_entered) - longint'(fault_at) - run.returned));
+      done = 1;
+    end else begin
+      if (run.after != origin) tb_error($sformatf("%s: mode %0d after the return", step, run.after));
+      u_apb.expect_read(REG_STATUS, origin, 32'hF);
+      expect_no_pages(generation, step);
+      expect_chain_registers(chain, step);
+      read_event_count(EV_REPEAT_DUMP, dumps);
+      if (dumps != dumps_before + int'(repeat_dump))
+        tb_error($sformatf("%s: REPEAT_DUMP counted %0d times, expected %0d", step, dumps,
+                           dumps_before + int'(repeat_dump)));
+      if (!repeat_dump) begin
+        if (!adm_ready) tb_error($sformatf("%s: admission closed after the abort", step));
+        if (shed_req != 0 || quiesce_req)
+          tb_error($sformatf("%s: shed %h or quiesce %0d still requested in ARMED", step,
+                             shed_req, quiesce_req));
+        reopen_checks();
+      end else if (shed_req != shed_mask || !quiesce_req) begin
+        tb_error($sformatf("%s: shed %h or quiesce %0d dropped in SEALED", step, shed_req,
+                           quiesce_req));
+      end
+      if (repeat_dump && run.decided >= 0 && run.left <= run.returned) begin
+        freeze = run.left - 1;
+        done = 1;
+      end
+    end
+    delay++;
+    if (delay > 400) tb_fail($sformatf("%s: no return came after the freeze", label));
+  end
+
+  // every aborted attempt against the freeze cycle, and the event, when
+  // logged, at the same cycle in every attempt
+  logged = 0;
+  foreach (runs[index]) begin
+    string step;
+    step = $sformatf("%s, attempt %0d", label, index);
+    if (runs[index].decided >= 0 && runs[index].decided != runs[$].decided && runs[$].decided >= 0)
+      tb_error($sformatf("%s: event %0d logged %0d cycles after the fault, %0d in the last attempt",
+                         step, decision, runs[index].decided, runs[$].decided));
+    if (runs[index].after != origin) continue;
+    if (runs[index].decided >= 0) logged++;
+    if (runs[index].returned < freeze && runs[index].decided >= 0)
+      tb_error($sformatf("%s: event %0d logged after a return before the freeze", step,
+                         decision));
+    if (runs[index].returned > freeze && repeat_dump && runs[index].decided < 0)
+      tb_error($sformatf("%s: event %0d not logged although the return came after the freeze",
+                         step, decision));
+    if (runs[index].returned == freeze) begin
+      hits++;
+      $display("%s: return in the freeze cycle %0d, the abort won, event %0d %s", label, freeze,
+               decision, either(runs[index].decided >= 0, "logged", "not logged"));
+    end
+  end
+  $display("%s: %0d attempts, freeze %0d cycles after the fault pulse, %0d returns in it", label,
+           runs.size(), freeze, hits);
+  if (hits == 0) tb_error($sformatf("%s: no return fell in the freeze cycle", label));
+endtask
+
+// A repeat dump refused for room at its freeze (minimal pool used up by
+// G), against returns around the freeze cycle
+task automatic test_freeze_refusal();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+  int hits;
+  int logged;
+
+  error_limit = 2000;
+  default_config();
+  cfg.generation = 500;
+  pages_per_block = 4;
+  bring_up();
+  write_config();
+  u_apb.write(REG_DEBOUNCE_WINDOW, 1);
+  load_min_pool();
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  wait_sweep();
+  arm();
+  write_entries(20, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  u_pmic.power_fail(2'b01);
+  wait_sealed(600000, 0, "G");
+  first = psb_model::predict_dump(cfg, entries, dram_errors);
+  check_chain_dump(first, "G");
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  if (psb_model::repeat_on_fault(first) != RP_REPEAT || !second.refused)
+    tb_fail("the model does not refuse G + 1 for room");
+  power_return();
+  meet_sweep(first, MODE_SEALED, EV_REPEAT_REFUSED, 501, "room refusal", hits, logged);
+  expect_event_count(EV_REPEAT_REFUSED, logged, "room refusal");
+endtask
+
+// A first dump whose journal tail of 3 MiB is cut to 2 MiB at its freeze,
+// against returns around the freeze cycle
+task automatic test_freeze_journal_cut();
+  int used[$];
+  model_entry_t entries[$];
+  model_dump dump;
+  model_dump none;
+  int hits;
+  int logged;
+
+  error_limit = 2000;
+  default_config();
+  cfg.generation = 520;
+  cfg.journal_size = 32'h0040_0000;
+  cfg.journal_start = 32'h0000_1000;
+  cfg.journal_end = 32'h0031_0400;
+  bring_up();
+  write_config();
+  u_apb.write(REG_DEBOUNCE_WINDOW, 1);
+  load_pool();
+  u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+  wait_sweep();
+  arm();
+  used.delete();
+  write_entries(8, -1, used);
+  u_host.wait_idle();
+  u_host.listed(entries);
+  none = new();
+  meet_sweep(none, MODE_ARMED, EV_JOURNAL_TRUNC, 520, "journal cut", hits, logged);
+  wait_sealed(3000000, 0, "journal cut");
+  check_against_model(entries, dump);
+  if (!dump.journal_truncated) tb_error("the model does not cut the journal");
+  expect_event_count(EV_JOURNAL_TRUNC, logged + 1, "journal cut");
+endtask
+
+// A write that ends the chain, with its setup cycle at offsets around the
+// cycle in which a fault is qualified in IDLE. Before it the write ends the
+// chain and the fault starts nothing. After it the mode of the setup cycle
+// decides the write, and a repeat dump that started is aborted by a return
+// at once. In the same cycle the write is accepted and the fault may start
+// the repeat dump or not. Each case after an accepted write needs a new
+// chain.
+task automatic test_chain_write_fault();
+  model_entry_t entries[$];
+  model_dump first;
+  longint latency;
+  int offsets[$];
+  int hits;
+  int next_generation;
+  bit [31:0] alarm;
+  bit chain_up;
+
+  error_limit = 2000;
+  offsets = '{12, 3, 2, 1, 0, -1, 0};
+  latency = -1;
+  hits = 0;
+  chain_up = 0;
+  next_generation = 600;
+  alarm = 0;
+  foreach (offsets[index]) begin
+    longint unsigned target;
+    longint unsigned start;
+    longint offset;
+    bit [31:0] value;
+    bit [31:0] rdata;
+    bit error;
+    bit started;
+    mode_e setup_mode;
+    int dumps_before;
+    int dumps;
+    string step;
+
+    if (!chain_up) begin
+      small_chain_start(next_generation, 12, first, entries, 1);
+      next_generation += 10;
+      alarm = 0;
+      power_return();
+      release_block();
+      reopen_checks();
+      u_host.open = 0;
+      chain_up = 1;
+    end
+    read_event_count(EV_REPEAT_DUMP, dumps_before);
+    value = 32'(100 + index);
+
+    // The fault pulse comes a fixed number of cycles after the line drops,
+    // which the first attempt measures
+    idle_left = 0;
+    fault_seen = 0;
+    u_pmic.power_fail(2'b01);
+    if (latency < 0) begin
+      while (!fault_seen) @(posedge clk);
+      latency = longint'(fault_cycle) - longint'(u_pmic.last_t0);
+      wait_cycles(offsets[index]);
+      u_apb.access(1, REG_CAP_ALARM, value, 4'hF, rdata, error);
+    end else begin
+      target = u_pmic.last_t0 + longint'(latency + offsets[index]);
+      u_apb.access(1, REG_CAP_ALARM, value, 4'hF, rdata, error, target - 1);
+    end
+    while (!fault_seen) @(posedge clk);
+    offset = longint'(apb_setup_cycle) - longint'(fault_cycle);
+    setup_mode = apb_setup_mode;
+    step = $sformatf("write %0d cycles after the fault", offset);
+
+    // power back at once, so that a repeat dump aborts before DRAIN
+    u_pmic.power_up();
+    start = cycle;
+    started = idle_left != 0;
+    while (cycle - start < 400) begin
+      @(posedge clk);
+      if (top_mode != MODE_IDLE) started = 1;
+    end
+    wait_mode(MODE_IDLE, 20000);
+    wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
+
+    // the mode of the setup cycle decides the write
+    if (error != (setup_mode != MODE_IDLE))
+      tb_error($sformatf("%s: write %s in mode %0d", step, either(error, "refused", "accepted"),
+                         setup_mode));
+    if (!error) alarm = value;
+    u_apb.expect_read(REG_CAP_ALARM, alarm);
+    read_event_count(EV_REPEAT_DUMP, dumps);
+    if (dumps != dumps_before + int'(started))
+      tb_error($sformatf("%s: REPEAT_DUMP counted %0d more times, %0d repeat dumps started", step,
+                         dumps - dumps_before, started));
+    expect_no_pages(first.generation + 1, step);
+    expect_chain_registers(first, step);
+    $display("[%0d] %s: %s in mode %0d, repeat dump %s", cycle, step,
+             either(error, "refused", "accepted"), setup_mode,
+             either(started, $sformatf("started (IDLE left %0d cycles after the fault) and aborted",
+                                       longint'(idle_left) - longint'(fault_cycle)), "not started"));
+    if (offset < 0 && started) tb_error($sformatf("%s: the fault started a repeat dump", step));
+    if (offset > 0 && !started) tb_error($sformatf("%s: the fault started nothing", step));
+    if (offset == 0) begin
+      hits++;
+      $display("%s: write and fault in one cycle, the write %s and the repeat dump %s", step,
+               either(error, "refused", "accepted"), either(started, "started", "not started"));
+    end
+    if (!error) chain_up = 0;
+  end
+  $display("chain_write_fault: %0d writes in the cycle of the fault", hits);
+  if (hits == 0) tb_error("no write fell in the cycle of the fault");
+endtask

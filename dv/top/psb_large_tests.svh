@@ -729,3 +729,94 @@ task automatic test_large_read_turns();
     tb_error($sformatf("%0d of the %0d stalls were made", stalls, TURN_STALLS));
   check_against_model(entries, dump);
 endtask
+
+// The first choice of a lane after reset
+
+// With ARREADY high in every cycle, a read handshakes in the cycle that
+// ARVALID rises, and a read in the next cycle was chosen at that handshake,
+// with the lanes that asked in the same cycle. Two reads in consecutive
+// cycles from different lanes therefore show that both lanes asked when
+// ARVALID first rose: a tie, which lane 0 must win. Each setup starts from
+// a reset and varies the data, journal and bitmap pages that the lanes
+// start on, until enough ties have been seen.
+localparam int TIE_NEEDED = 3;
+
+task automatic test_large_first_tie();
+  int ties;
+  int setups;
+  int entries_list[$];
+  int journal_list[$];
+  int bitmap_list[$];
+
+  entries_list = '{0, 1, 4, 5, 8, 9, 12};
+  journal_list = '{0, 1, 2, 3};
+  bitmap_list = '{0, 1, 2};
+  ties = 0;
+  setups = 0;
+  foreach (entries_list[entry_index]) begin
+    foreach (journal_list[journal_index]) begin
+      foreach (bitmap_list[bitmap_index]) begin
+        int used[$];
+        model_entry_t entries[$];
+        model_dump dump;
+        longint unsigned start;
+        int first;
+        int second;
+        string setup;
+
+        if (ties >= TIE_NEEDED) break;
+        if (entries_list[entry_index] == 0 && journal_list[journal_index] == 0 &&
+            bitmap_list[bitmap_index] == 0)
+          continue;
+        progs.delete();
+        seal_progs.delete();
+        seal_data.delete();
+        programs_outstanding = 0;
+        default_config();
+        cfg.generation = 5 + setups;
+        cfg.journal_start = 32'h0000_3000;
+        cfg.journal_end = cfg.journal_start + 32'(PAYLOAD_BYTES * journal_list[journal_index]);
+        cfg.bitmap_len = PAYLOAD_BYTES * bitmap_list[bitmap_index];
+        dram_latency_min = 40;
+        dram_latency_max = 40;
+        backpressure(0);
+        start_armed();
+        write_entries(entries_list[entry_index], -1, used);
+        u_host.wait_idle();
+        u_host.listed(entries);
+        dump = psb_model::predict_dump(cfg, entries, dram_errors);
+        setup = $sformatf("%0d entries, %0d journal and %0d bitmap pages",
+                          entries_list[entry_index], dump.journal_pages, dump.bitmap_pages);
+
+        u_dram.ar_records.delete();
+        u_dram.ar_record_on = 1;
+        u_pmic.power_fail(2'b01);
+        start = cycle;
+        while (u_dram.ar_records.size() < 2) begin
+          @(posedge clk);
+          if (cycle - start > 200000) tb_fail($sformatf("%s: fewer than two reads", setup));
+        end
+        u_dram.ar_record_on = 0;
+        setups++;
+        first  = u_dram.ar_records[0].id;
+        second = u_dram.ar_records[1].id;
+        $display("[%0d] %s: first reads lane %0d in cycle %0d and lane %0d in cycle %0d", cycle,
+                 setup, first, u_dram.ar_records[0].cycle, second, u_dram.ar_records[1].cycle);
+        if (u_dram.ar_records[1].cycle == u_dram.ar_records[0].cycle + 1 && first != second) begin
+          ties++;
+          if (first != 0)
+            tb_error($sformatf("%s: lane %0d won the first tie after reset", setup, first));
+        end
+
+        // the dump still matches the model
+        wait_irq(2000000);
+        u_apb.expect_read(REG_STATUS, MODE_SEALED, 32'hF);
+        u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
+        wait_cycles(4);
+        tb_check::check_dump(dump);
+      end
+    end
+  end
+  $display("large_first_tie: %0d ties at the first choice in %0d setups", ties, setups);
+  if (ties == 0) tb_error("no setup made both lanes ask in the cycle ARVALID first rose");
+endtask

@@ -647,7 +647,12 @@ module tb_psb_top;
       "log_irq",
       "log_irq_more",
       "repeat_freeze_return",
-      "repeat_idle_return"
+      "repeat_idle_return",
+      "reset_stale_reads",
+      "freeze_refusal",
+      "freeze_journal_cut",
+      "chain_write_fault",
+      "large_first_tie"
   };
 
   function automatic void finish_test();
@@ -727,5 +732,10 @@ module tb_psb_top;
   `PSB_TEST(log_irq_more)
   `PSB_TEST(repeat_freeze_return)
   `PSB_TEST(repeat_idle_return)
+  `PSB_TEST(reset_stale_reads)
+  `PSB_TEST(freeze_refusal)
+  `PSB_TEST(freeze_journal_cut)
+  `PSB_TEST(chain_write_fault)
+  `PSB_TEST(large_first_tie)
 
 endmodule

@@ -254,3 +254,25 @@ top-repeat_freeze_return: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-repeat_idle_return: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,repeat_idle_return,small,69,+timeout=6000000)
+
+# Review cases of the DRAM port after reset and of requests meeting at the
+# freeze or at a fault in IDLE
+TOP_TESTS += top-reset_stale_reads top-freeze_refusal top-freeze_journal_cut top-chain_write_fault \
+	top-large_first_tie
+.PHONY: top-reset_stale_reads top-freeze_refusal top-freeze_journal_cut top-chain_write_fault \
+	top-large_first_tie
+
+top-reset_stale_reads: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,reset_stale_reads,small,70,+timeout=3000000)
+
+top-freeze_refusal: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,freeze_refusal,small,71,+timeout=2000000)
+
+top-freeze_journal_cut: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,freeze_journal_cut,small,74,+timeout=8000000)
+
+top-chain_write_fault: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,chain_write_fault,small,72,+timeout=8000000)
+
+top-large_first_tie: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_first_tie,large,73,+timeout=8000000)
