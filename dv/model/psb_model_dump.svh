@@ -237,6 +237,8 @@
         room = dump.pool_left - dump.data_pages - (tail_pages - journal_pages);
         if (room < journal_issued) journal_issued = (room < 0) ? 0 : int'(room);
       end
+      if (cfg.limit_journal && cfg.journal_limit < journal_issued)
+        journal_issued = (cfg.journal_limit < 0) ? 0 : cfg.journal_limit;
       dump.journal_truncated = cut_by_size || journal_issued < journal_pages;
       dump.journal_bytes = 0;
       for (int journal = 0; journal < journal_issued; journal++) begin

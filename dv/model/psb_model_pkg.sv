@@ -41,6 +41,8 @@ package psb_model_pkg;
 
   // Settings of one dump. pool_pages is the ordinary pool of a first dump
   // (0 for no limit), and max_pages 0 means the build's ENTRIES / 4 + 256.
+  // limit_journal caps the journal pages issued at journal_limit, for a
+  // dump whose program failures used up room that the pool count shows.
   typedef struct {
     int unsigned entries;
     bit [31:0]   generation;
@@ -63,6 +65,8 @@ package psb_model_pkg;
     bit [31:0]   gen_max;
     bit          force_count;
     int          forced_count;
+    bit          limit_journal;
+    int          journal_limit;
     int unsigned max_pages;
   } model_cfg_t;
 

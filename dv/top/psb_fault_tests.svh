@@ -401,11 +401,22 @@ endtask
 // seals an incomplete dump G first, lets power return and cuts inside the
 // repeat dump G + 1 that a second fault starts.
 
+// What leaves G of a repeat trial incomplete: an energy cut, a seal that
+// fails four times, or a data or tag page that fails four times and is
+// never placed
+typedef enum int {
+  FIRST_ENERGY,
+  FIRST_SEAL,
+  FIRST_DATA,
+  FIRST_TAG
+} first_incomplete_e;
+
 // What a trial dumps. The generation before it holds previous_entries
 // entries, and fail_count programs of type fail_ptype fail. The energy rule
 // lets dumped entries through (every entry at -1). A repeat trial has
 // energy for repeat_dumped entries in G + 1, and may release the block to
-// IDLE, and flush one entry there, before the second fault.
+// IDLE, and flush one entry there, before the second fault. When G is left
+// incomplete by a program failure, first_pick chooses its page.
 typedef struct {
   bit [31:0]  generation;
   int         entries;
@@ -422,6 +433,9 @@ typedef struct {
   int         repeat_dumped;
   bit         through_idle;
   bit         flush_in_idle;
+  first_incomplete_e first_incomplete;
+  int         first_pick;
+  fail_mode_e first_mode;
 } cut_setup_t;
 
 typedef enum {
@@ -475,6 +489,15 @@ function automatic string cut_setup_text(cut_setup_t setup);
   );
   if (setup.dumped >= 0) text = $sformatf("%s, energy for %0d entries", text, setup.dumped);
   if (setup.poison) text = {text, ", one entry poisoned"};
+  if (setup.repeat_dump && setup.first_incomplete != FIRST_ENERGY) begin
+    string failing;
+    case (setup.first_incomplete)
+      FIRST_SEAL: failing = "the seal";
+      FIRST_DATA: failing = "a data page";
+      default: failing = "a tag page";
+    endcase
+    text = $sformatf("%s, %s of G fails 4 times (%s)", text, failing, setup.first_mode.name());
+  end
   if (setup.repeat_dump)
     text = $sformatf(
         "%s, repeat dump %0d%s with energy for %0d entries",
@@ -509,8 +532,10 @@ endtask
 // Up to two data pages, a journal and a bitmap page each half the time, a
 // generation before with a data page one time in three, an energy cut and
 // a poisoned entry one time in four each, and a program failure in two
-// trials of five. A repeat trial always cuts G for energy, and G + 1 gets
-// the same energy or more.
+// trials of five. A repeat trial leaves G incomplete through an energy cut,
+// a failed seal or a page not placed, a third of the time each. After an
+// energy cut G + 1 gets the same energy or more, and after a failure there
+// is no energy rule.
 function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0] ring,
                                                 bit repeat_dump);
   cut_setup_t setup;
@@ -530,6 +555,9 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   setup.repeat_dumped = -1;
   setup.through_idle = 0;
   setup.flush_in_idle = 0;
+  setup.first_incomplete = FIRST_ENERGY;
+  setup.first_pick = 0;
+  setup.first_mode = FAIL_ERASED;
   if ($urandom_range(1, 0) == 1) begin
     setup.journal_start = 1024 * $urandom_range(ring / 1024 - 1, 0);
     setup.journal_end = (setup.journal_start + 1024 * $urandom_range(16, 1) -
@@ -539,8 +567,15 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   setup.previous_entries = ($urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 0;
 
   if (repeat_dump) begin
-    setup.dumped = $urandom_range(setup.entries - 1, 0);
-    setup.repeat_dumped = $urandom_range(setup.entries, setup.dumped);
+    pick = $urandom_range(5, 0);
+    if (pick < 2) begin
+      setup.dumped = $urandom_range(setup.entries - 1, 0);
+      setup.repeat_dumped = $urandom_range(setup.entries, setup.dumped);
+    end else begin
+      setup.first_incomplete = (pick < 4) ? FIRST_SEAL : (pick == 4) ? FIRST_DATA : FIRST_TAG;
+      setup.first_pick = $urandom_range(1, 0);
+      setup.first_mode = fail_mode_e'($urandom_range(2, 0));
+    end
     setup.through_idle = $urandom_range(1, 0);
     setup.flush_in_idle = setup.through_idle && $urandom_range(1, 0) == 1;
   end else if (setup.entries != 0 && $urandom_range(3, 0) == 0) begin
@@ -551,7 +586,9 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   // failures hit the dump that is cut, so G + 1 in a repeat trial
   if ($urandom_range(4, 0) < 2) begin
     types = '{PT_SEAL, PT_SEAL, PT_TAG};
-    if (repeat_dump ? setup.repeat_dumped > setup.dumped : setup.entries != 0)
+    if (!repeat_dump ? setup.entries != 0 :
+        setup.first_incomplete == FIRST_ENERGY ? setup.repeat_dumped > setup.dumped :
+        setup.first_incomplete == FIRST_DATA)
       types.push_back(PT_DATA);
     if (setup.journal_start != setup.journal_end) types.push_back(PT_JOURNAL);
     if (setup.bitmap_len != 0) types.push_back(PT_BITMAP);
@@ -561,6 +598,21 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
     setup.fail_mode = fail_mode_e'($urandom_range(2, 0));
   end
   return setup;
+endfunction
+
+// The page of G that a failure leaves unplaced, or -1 for the seal
+function automatic int first_failure_seq(cut_setup_t setup, model_dump first);
+  case (setup.first_incomplete)
+    FIRST_DATA: return first.first_seq + setup.first_pick % first.data_pages;
+    FIRST_TAG: return first.n - first.tag_pages + setup.first_pick % first.tag_pages;
+    default: return -1;
+  endcase
+endfunction
+
+function automatic void mark_first_failure(cut_setup_t setup, model_dump first);
+  if (setup.first_incomplete == FIRST_SEAL) first.seal_failed = 1;
+  else if (setup.first_incomplete != FIRST_ENERGY)
+    psb_model::mark_unplaced(first, first_failure_seq(setup, first));
 endfunction
 
 // Programs of the dump that a setup cuts: the model's pages and the failed
@@ -575,10 +627,31 @@ task automatic cut_programs(cut_setup_t setup, output int programs);
   cfg.forced_count = setup.dumped;
   dump = psb_model::predict_dump(cfg, entries, dram_errors);
   if (setup.repeat_dump) begin
+    mark_first_failure(setup, dump);
     cfg.forced_count = setup.repeat_dumped;
     dump = psb_model::predict_repeat(dump, cfg, entries, dram_errors);
   end
   programs = dump.n - dump.first_seq + 1 + ((setup.fail_count < 3) ? setup.fail_count : 3);
+endtask
+
+// One block of 8 pages on die 0 of every channel, for trials whose G loses
+// blocks to four failed programs
+task automatic load_wide_pool();
+  pool_allowed.delete();
+  for (int chan = 0; chan < CHANNELS; chan++) begin
+    for (int die = 0; die < MAX_DIES; die++) begin
+      if (die == 0) begin
+        u_apb.write(pool_block_addr(chan, die, 0), pool_first_block);
+        pool_allowed[{4'(chan), 2'(die), 12'(pool_first_block)}] = 1;
+      end
+      u_apb.write(pool_count_addr(chan, die), (die == 0) ? 1 : 0);
+    end
+  end
+  u_apb.write(pool_reserve_addr(0), 32'h8000_0000 | (0 << 16) | (1 << 12) | 900);
+  u_apb.write(pool_reserve_addr(1), 32'h8000_0000 | (1 << 16) | (2 << 12) | 901);
+  pool_allowed[{4'd0, 2'd1, 12'd900}] = 1;
+  pool_allowed[{4'd1, 2'd2, 12'd901}] = 1;
+  cfg.pool_pages = CHANNELS * pages_per_block;
 endtask
 
 // The generation before, complete, in blocks outside the pool
@@ -691,9 +764,7 @@ function automatic string classify_cut(model_dump dump, longint unsigned at, bit
   return text;
 endfunction
 
-// Pages of the cut dump that were programmed in full, against the model.
-// A failed program can cost pool space and shift the later sequence
-// numbers, so only trials without program failures come here.
+// Pages of the cut dump that were programmed in full, against the model
 function automatic void compare_cut_pages(model_dump dump);
   bit [26:0] by_seq[int][$];
   find_pages(dump.generation, by_seq);
@@ -704,10 +775,84 @@ function automatic void compare_cut_pages(model_dump dump);
       continue;
     end
     foreach (by_seq[seq][copy]) begin
-      if (seq == dump.n) tb_check::check_seal_entries(dump, by_seq[seq][copy]);
-      else void'(tb_check::compare_page(dump.pages[seq], by_seq[seq][copy]));
+      if (seq == dump.n) begin
+        tb_check::unplaced_crcs_from_flash(dump, by_seq[seq][copy]);
+        tb_check::check_seal_entries(dump, by_seq[seq][copy]);
+      end else begin
+        void'(tb_check::compare_page(dump.pages[seq], by_seq[seq][copy]));
+      end
     end
   end
+endfunction
+
+// The dump that a trial with program failures should have written. A
+// failed program abandons its block, and on the small pool of the trials
+// that can leave no room for a data or journal page that the model, which
+// counts pool pages without failures, still issues. The page headers on
+// the channels show how many were issued (the first journal, bitmap, tag
+// or seal page follows the last data page, and so on), and the model
+// predicts the dump again with that many. Once the seal is on flash every
+// page below it has completed or was given up, so an own page with no
+// good copy was not placed.
+function automatic model_dump cut_expected(model_dump dump, model_dump first,
+                                           ref model_entry_t entries[$], input model_cfg_t used,
+                                           input longint unsigned from);
+  model_dump expected;
+  bit [26:0] by_seq[int][$];
+  int first_tail;
+  int first_after_journal;
+  int data_pages;
+  int journal_pages;
+
+  first_tail = -1;
+  first_after_journal = -1;
+  foreach (progs[index]) begin
+    int seq;
+    if (progs[index].cmd_cycle < from || !progs[index].has_data || !progs[index].magic ||
+        progs[index].generation != dump.generation)
+      continue;
+    seq = progs[index].seq;
+    if (progs[index].ptype != PT_DATA && (first_tail < 0 || seq < first_tail)) first_tail = seq;
+    if (progs[index].ptype inside {PT_BITMAP, PT_TAG, PT_SEAL} &&
+        (first_after_journal < 0 || seq < first_after_journal))
+      first_after_journal = seq;
+  end
+  data_pages = dump.data_pages;
+  journal_pages = dump.journal_pages;
+  if (first_tail >= 0 && first_tail - dump.first_seq < data_pages)
+    data_pages = first_tail - dump.first_seq;
+  if (first_after_journal >= 0 && first_after_journal - dump.first_seq - data_pages < journal_pages)
+    journal_pages = first_after_journal - dump.first_seq - data_pages;
+  if (data_pages < 0) data_pages = 0;
+  if (journal_pages < 0) journal_pages = 0;
+
+  expected = dump;
+  if (data_pages != dump.data_pages || journal_pages != dump.journal_pages) begin
+    if (data_pages != dump.data_pages) begin
+      used.force_count = 1;
+      used.forced_count = SLOTS * data_pages;
+    end
+    used.limit_journal = 1;
+    used.journal_limit = journal_pages;
+    expected = (first == null) ? psb_model::predict_dump(used, entries, dram_errors) :
+        psb_model::predict_repeat(first, used, entries, dram_errors);
+    count_kind("program failures that left no room for a data or journal page");
+    $display("[%0d] %0d of %0d data pages and %0d of %0d journal pages issued", cycle,
+             data_pages, dump.data_pages, journal_pages, dump.journal_pages);
+  end
+
+  find_pages(expected.generation, by_seq);
+  if (by_seq.exists(expected.n)) begin
+    bit unplaced;
+    unplaced = 0;
+    for (int seq = expected.first_seq; seq < expected.n; seq++) begin
+      if (by_seq.exists(seq)) continue;
+      psb_model::mark_unplaced(expected, seq);
+      unplaced = 1;
+    end
+    if (unplaced) count_kind("program failures that left a page not placed before the seal");
+  end
+  return expected;
 endfunction
 
 // Resume's result, generation, pages, counters and manifest against the model
@@ -780,7 +925,8 @@ task automatic repeat_first_dump(cut_setup_t setup, model_dump first, ref model_
     stalled = {stalled, " G not sealed in 400000 cycles"};
   end else begin
     u_apb.read(REG_IRQ_STATUS, value);
-    if (value[11:10] != 2'b01) stalled = {stalled, $sformatf(" G gave IRQ_STATUS %h", value)};
+    if (value[11:10] != (first.seal_failed ? 2'b10 : 2'b01))
+      stalled = {stalled, $sformatf(" G gave IRQ_STATUS %h", value)};
     u_apb.write(REG_IRQ_STATUS, 32'h0000_0C00);
     wait_cycles(4);
     tb_check::check_dump(first);
@@ -820,6 +966,8 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   int used[$];
   model_entry_t entries[$];
   model_dump dump;
+  model_dump first;
+  model_cfg_t used_cfg;
   model_resume expected;
   scan_block_t list[$];
   longint unsigned start;
@@ -851,7 +999,8 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
     reserve_for(setup.dumped, energy, CUT_ENERGY_PER_ENTRY);
   end
   write_config();
-  load_min_pool();
+  if (setup.repeat_dump && setup.first_incomplete != FIRST_ENERGY) load_wide_pool();
+  else load_min_pool();
   u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
   preload_cut_previous(setup.previous_entries, list);
@@ -879,12 +1028,20 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   stalled = "";
   prefix = "";
   errors_before = errors;
+  first = null;
   if (setup.repeat_dump) begin
-    model_dump first;
     first = dump;
     prefix = "repeat ";
+    mark_first_failure(setup, first);
+    if (setup.first_incomplete != FIRST_ENERGY)
+      fail_rules.push_back('{first.generation, first_failure_seq(setup, first),
+                             setup.first_incomplete == FIRST_SEAL ? PT_SEAL :
+                             setup.first_incomplete == FIRST_DATA ? PT_DATA : PT_TAG, 4,
+                             setup.first_mode});
     repeat_first_dump(setup, first, entries, dump, stalled);
+    fail_rules.delete();
   end
+  used_cfg = cfg;
   if (setup.fail_count != 0)
     fail_rules.push_back('{dump.generation, -1, setup.fail_ptype, setup.fail_count, setup.fail_mode
                          });
@@ -922,6 +1079,7 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
     result.programs++;
   end
   if (setup.fail_count == 0) compare_cut_pages(dump);
+  else compare_cut_pages(cut_expected(dump, first, entries, used_cfg, fault_start));
 
   // RESUME goes ahead during the wcq sweep, which only ARM waits for
   u_pmic.power_up();
@@ -1042,6 +1200,10 @@ task automatic test_power_cut();
     if (setup.repeat_dump) count_kind(setup.through_idle ? "a repeat dump from IDLE" :
                                                            "a repeat dump from SEALED");
     if (setup.dumped >= 0 && !setup.repeat_dump) count_kind("an energy cut");
+    if (setup.repeat_dump && setup.first_incomplete == FIRST_SEAL)
+      count_kind("a repeat dump after a failed seal");
+    if (setup.repeat_dump && setup.first_incomplete inside {FIRST_DATA, FIRST_TAG})
+      count_kind("a repeat dump after a page not placed");
     if (setup.poison) count_kind("a poisoned entry");
     if (setup.fail_count != 0) count_kind($sformatf("%s program failures",
                                                     page_type_name(setup.fail_ptype)));
