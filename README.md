@@ -137,6 +137,6 @@ uses as it is.
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
-| Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
-| Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped) and 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE) of `doc/design_review.rst` are in the specification but no test provokes them yet |
+| `top-freeze_journal_cut` fails (review case 35) | a power return in QUIESCE after the quiesce acknowledgment aborts the dump, yet `JOURNAL_TRUNC` is still logged at the cycle the freeze would have had, up to 75 cycles after the abort |
+| `top-chain_write_fault` fails (review case 35) | a configuration write whose setup cycle is one cycle before a fault qualified in IDLE is accepted but does not end the chain in time, so the fault still starts a repeat dump |
