@@ -326,16 +326,22 @@ Lane turns on the DRAM read channel
      - The first tie after reset has no previous read to turn from.
      - low
      - Lane 0 wins the first tie after reset.
-     - none yet
-     - pending
+     - top ``large_first_tie`` (ARREADY always high, 83 setups of data,
+       journal and bitmap pages, each from a reset). Lane 0 takes the first
+       page of every dump and asks first, so no setup has made both lanes
+       ask in the cycle that ARVALID first rises, and the test fails.
+     - partly
    * - 31
      - R beats of reads issued before a reset arrive after it, since DRAM is
        not reset with the block. Their owner and their RRESP are undefined.
      - low
      - Beats with no read outstanding for their RID are dropped, poison
        nothing and log no ``DRAM_ERROR``.
-     - none yet
-     - pending
+     - top ``reset_stale_reads`` (reset in DRAIN with six reads out, their
+       beats answered with errors after it, one of them waiting at the end
+       of the reset). The DRAM model returns such beats after every reset
+       with reads out, so the power-cut trials meet them too.
+     - passes
 
 Registers after an abort
 ------------------------
@@ -386,5 +392,7 @@ Registers after an abort
      - low
      - The abort wins, and the logging of the events decided in that cycle
        is free. For the write the order is free and the write is accepted.
-     - none yet
-     - pending
+     - top ``freeze_refusal`` and ``freeze_journal_cut`` (returns one cycle
+       apart across the freeze), ``chain_write_fault`` (the write's setup
+       cycle from 12 cycles after the fault to one cycle before it)
+     - open

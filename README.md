@@ -139,4 +139,5 @@ uses as it is.
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
 | `top-freeze_journal_cut` fails (review case 35) | a power return in QUIESCE after the quiesce acknowledgment aborts the dump, yet `JOURNAL_TRUNC` is still logged at the cycle the freeze would have had, up to 75 cycles after the abort |
+| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
 | `top-chain_write_fault` fails (review case 35) | a configuration write whose setup cycle is one cycle before a fault qualified in IDLE is accepted but does not end the chain in time, so the fault still starts a repeat dump |
