@@ -252,6 +252,8 @@
         journal_issued = (cfg.forced_journal < 0) ? 0 : cfg.forced_journal;
         dump.journal_expired = 1;
       end
+      if (cfg.limit_journal && cfg.journal_limit < journal_issued)
+        journal_issued = (cfg.journal_limit < 0) ? 0 : cfg.journal_limit;
       dump.journal_truncated = cut_by_size || journal_issued < journal_pages;
       dump.journal_bytes = 0;
       for (int journal = 0; journal < journal_issued; journal++) begin

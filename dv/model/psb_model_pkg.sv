@@ -45,6 +45,8 @@ package psb_model_pkg;
   // test that lets one expire gives the point it reached: forced_count
   // dump entries before the DRAIN budget ran out, or forced_journal journal
   // pages issued before the JOURNAL budget did.
+  // limit_journal caps the journal pages issued at journal_limit, for a
+  // dump whose program failures used up room that the pool count shows.
   typedef struct {
     int unsigned entries;
     bit [31:0]   generation;
@@ -69,6 +71,8 @@ package psb_model_pkg;
     int          forced_count;
     bit          force_journal;
     int          forced_journal;
+    bit          limit_journal;
+    int          journal_limit;
     int unsigned max_pages;
   } model_cfg_t;
 

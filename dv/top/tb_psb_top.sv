@@ -660,7 +660,12 @@ module tb_psb_top;
       "budget_edges",
       "budget_return",
       "large_budget_drain",
-      "range_checks"
+      "range_checks",
+      "reset_stale_reads",
+      "freeze_refusal",
+      "freeze_journal_cut",
+      "chain_write_fault",
+      "large_first_tie"
   };
 
   function automatic void finish_test();
@@ -752,5 +757,10 @@ module tb_psb_top;
   `PSB_TEST(budget_return)
   `PSB_TEST(large_budget_drain)
   `PSB_TEST(range_checks)
+  `PSB_TEST(reset_stale_reads)
+  `PSB_TEST(freeze_refusal)
+  `PSB_TEST(freeze_journal_cut)
+  `PSB_TEST(chain_write_fault)
+  `PSB_TEST(large_first_tie)
 
 endmodule

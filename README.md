@@ -142,6 +142,8 @@ uses as it is.
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | Mutant m34 survives | drawn in place of m09, whose line went with the pass 2 read rework. It survived `top-resume_damage` in a run of that row alone. It only changes which waiting page goes first, an order the specification leaves free, no waiver is left and no equivalence check was run (`doc/mutants.rst`) |
-| Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
-| Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped), 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE), 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are in the specification but no test provokes them yet |
+| Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
+| `top-freeze_journal_cut` fails (review case 35) | a power return in QUIESCE after the quiesce acknowledgment aborts the dump, yet `JOURNAL_TRUNC` is still logged at the cycle the freeze would have had, up to 75 cycles after the abort |
+| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
+| `top-chain_write_fault` fails (review case 35) | a configuration write whose setup cycle is one cycle before a fault qualified in IDLE is accepted but does not end the chain in time, so the fault still starts a repeat dump |
