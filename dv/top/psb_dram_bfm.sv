@@ -66,14 +66,18 @@ module psb_dram_bfm
     return data;
   endfunction
 
+  // The list of ready IDs sits outside the function, so that the clocked
+  // block it is inlined into does not construct a queue in every cycle
+  int ready_ids[$];
+
   function automatic int pick_id();
-    int ready[$];
     if (!dram_interleave && current_id >= 0) return current_id;
+    ready_ids.delete();
     for (int id = 0; id < (1 << AXI_ID_W); id++) begin
-      if (bursts[id].size() != 0 && cycle >= bursts[id][0].ready_at) ready.push_back(id);
+      if (bursts[id].size() != 0 && cycle >= bursts[id][0].ready_at) ready_ids.push_back(id);
     end
-    if (ready.size() == 0) return -1;
-    return ready[$urandom_range(ready.size()-1, 0)];
+    if (ready_ids.size() == 0) return -1;
+    return ready_ids[$urandom_range(ready_ids.size()-1, 0)];
   endfunction
 
   initial begin

@@ -53,21 +53,27 @@ module psb_flash_bfm
 
   beat_t read_beats[];
   int read_pos;
+
+  // Page buffers of the functions below. They sit here rather than in the
+  // functions because the simulator inlines the functions into the clocked
+  // block and would construct every local array in every cycle.
+  beat_t page_buffer[];
+  beat_t page_copy[];
   bit reading;
   bit [7:0] read_tag;
   int read_die;
   int outstanding_here;
 
   // Fail decision for a program that finished on this channel
-  function automatic bit program_fails(beat_t beats[], output fail_mode_e mode);
+  function automatic bit program_fails(int die, output fail_mode_e mode);
     bit [31:0] generation;
     int seq;
     int ptype;
     mode = FAIL_ERASED;
-    if (beats[2112][31:0] == PAGE_MAGIC) begin
-      generation = beats[2112][63:32];
-      seq = beats[2113][11:0];
-      ptype = beats[2113][23:16];
+    if (die_data[die][2112][31:0] == PAGE_MAGIC) begin
+      generation = die_data[die][2112][63:32];
+      seq = die_data[die][2113][11:0];
+      ptype = die_data[die][2113][23:16];
       foreach (fail_rules[index]) begin
         if (fail_rules[index].count == 0) continue;
         if (fail_rules[index].generation != generation || fail_rules[index].ptype != ptype)
@@ -87,22 +93,21 @@ module psb_flash_bfm
 
   // Leave what a failed program might: nothing, a page whose trailer still
   // decodes but whose payload does not, or noise
-  function automatic void leave_failed(bit [26:0] addr, beat_t beats[], input fail_mode_e mode);
-    beat_t copy[];
+  function automatic void leave_failed(bit [26:0] addr, int die, input fail_mode_e mode);
     int chunk;
     if (mode == FAIL_ERASED) return;
-    copy = beats;
+    page_copy = die_data[die];
     if (mode == FAIL_DAMAGED) begin
       chunk = $urandom_range(CHUNKS - 1, 0);
       for (int flip = 0; flip < 64; flip++) begin
         int position;
         position = $urandom_range(CHUNK_BEATS * 64 - 1, 0);
-        copy[chunk*CODEWORD_BEATS+position/64][position%64] ^= 1'b1;
+        page_copy[chunk*CODEWORD_BEATS+position/64][position%64] ^= 1'b1;
       end
     end else begin
-      foreach (copy[index]) copy[index] = {$urandom, $urandom};
+      foreach (page_copy[index]) page_copy[index] = {$urandom, $urandom};
     end
-    store.pages[addr] = copy;
+    store.pages[addr] = page_copy;
     store_state[addr] = PS_FAILED;
   endfunction
 
@@ -110,18 +115,17 @@ module psb_flash_bfm
   // at or before the trailer parity, or written with weak cells that read
   // as ones. Weak cells put more than t errors into one codeword, so a torn
   // page never reads back as a good one.
-  function automatic void leave_torn(int prog, bit [26:0] addr, beat_t beats[]);
-    beat_t copy[];
+  function automatic void leave_torn(int prog, bit [26:0] addr, int die);
     string left;
     int mode;
     mode = $urandom_range(2, 0);
-    copy = beats;
+    page_copy = die_data[die];
     if (mode == 0) begin
       left = "left erased";
     end else if (mode == 1) begin
       int cut;
       cut = $urandom_range(PAGE_BEATS - PARITY_BEATS, 0);
-      for (int index = cut; index < PAGE_BEATS; index++) copy[index] = '1;
+      for (int index = cut; index < PAGE_BEATS; index++) page_copy[index] = '1;
       left = $sformatf("written up to beat %0d", cut);
     end else begin
       int codeword;
@@ -134,8 +138,8 @@ module psb_flash_bfm
       while (weak_cells <= 2 * BCH_T) begin
         int position;
         position = $urandom_range(bits - 1, 0);
-        if (!copy[codeword*CODEWORD_BEATS+position/64][position%64]) begin
-          copy[codeword*CODEWORD_BEATS+position/64][position%64] = 1'b1;
+        if (!page_copy[codeword*CODEWORD_BEATS+position/64][position%64]) begin
+          page_copy[codeword*CODEWORD_BEATS+position/64][position%64] = 1'b1;
           weak_cells++;
         end
       end
@@ -143,7 +147,7 @@ module psb_flash_bfm
       for (int flip = 0; flip < flips; flip++) begin
         int position;
         position = $urandom_range(PAGE_BEATS * 64 - 1, 0);
-        copy[position/64][position%64] = 1'b1;
+        page_copy[position/64][position%64] = 1'b1;
       end
       left = $sformatf(
           "written with %0d weak cells in %s and up to %0d elsewhere",
@@ -155,39 +159,40 @@ module psb_flash_bfm
       );
     end
     if (mode != 0) begin
-      store.pages[addr] = copy;
+      store.pages[addr] = page_copy;
       store_state[addr] = PS_TORN;
     end
     $display("[%0d] tear: %s, page %0d of type %0d, %s", cycle, addr_text(addr), progs[prog].seq,
              progs[prog].ptype, left);
   endfunction
 
-  function automatic void store_page(int prog, beat_t beats[], input bit torn);
+  function automatic void store_page(int prog, int die, input bit torn);
     bit [26:0] addr;
     addr = progs[prog].addr;
     if (store.pages.exists(addr))
       tb_error($sformatf("program of %s, which is not erased", addr_text(addr)));
-    if (torn) leave_torn(prog, addr, beats);
+    if (torn) leave_torn(prog, addr, die);
     else begin
-      store.pages[addr] = beats;
+      store.pages[addr] = die_data[die];
       store_state[addr] = PS_PROGRAMMED;
     end
   endfunction
 
-  function automatic void start_program(int prog, beat_t beats[]);
+  // Start the program of the page in page_buffer
+  function automatic void start_program(int prog);
     int die;
     die = progs[prog].addr[22:21];
     progs[prog].has_data = 1;
     progs[prog].data_cycle = cycle;
-    progs[prog].magic = beats[2112][31:0] == PAGE_MAGIC;
-    progs[prog].generation = beats[2112][63:32];
-    progs[prog].seq = beats[2113][11:0];
-    progs[prog].ptype = beats[2113][23:16];
+    progs[prog].magic = page_buffer[2112][31:0] == PAGE_MAGIC;
+    progs[prog].generation = page_buffer[2112][63:32];
+    progs[prog].seq = page_buffer[2113][11:0];
+    progs[prog].ptype = page_buffer[2113][23:16];
     if (progs[prog].magic && progs[prog].ptype == PT_SEAL) begin
-      seal_data[prog] = beats;
+      seal_data[prog] = page_buffer;
       seal_progs.push_back(prog);
     end
-    die_data[die] = beats;
+    die_data[die] = page_buffer;
     die_prog[die] = prog;
     die_done_at[die] = cycle + flash_prog_time + $urandom_range(flash_prog_jitter, 0);
   endfunction
@@ -219,7 +224,7 @@ module psb_flash_bfm
           incoming.size()
       );
     for (int die = 0; die < MAX_DIES; die++) begin
-      if (die_done_at[die] != 0) store_page(die_prog[die], die_data[die], tear);
+      if (die_done_at[die] != 0) store_page(die_prog[die], die, tear);
       die_busy[die] = 0;
       die_done_at[die] = 0;
       die_prog[die] = -1;
@@ -312,12 +317,11 @@ module psb_flash_bfm
             if (flash_check_pool && !pool_allowed.exists(addr[26:9]))
               tb_error($sformatf("program of %s outside the pool", addr_text(addr)));
             if (early_pages.size() != 0) begin
-              beat_t beats[];
-              beats = early_pages.pop_front();
+              page_buffer = early_pages.pop_front();
               progs[progs.size()-1].first_beat_cycle = early_first_cycles.pop_front();
-              progs[progs.size()-1].first_beat = beats[0];
-              seal_gate(beats[0], 1);
-              start_program(progs.size() - 1, beats);
+              progs[progs.size()-1].first_beat = page_buffer[0];
+              seal_gate(page_buffer[0], 1);
+              start_program(progs.size() - 1);
             end else begin
               waiting_data.push_back(progs.size() - 1);
             end
@@ -349,19 +353,18 @@ module psb_flash_bfm
               $sformatf(
               "channel %0d: tlast %0b on program beat %0d", CHAN, i_fw_tlast, incoming.size() - 1));
         if (i_fw_tlast || incoming.size() == PAGE_BEATS) begin
-          beat_t beats[];
-          beats = new[incoming.size()];
-          foreach (incoming[index]) beats[index] = incoming[index];
+          page_buffer = new[incoming.size()];
+          foreach (incoming[index]) page_buffer[index] = incoming[index];
           incoming.delete();
-          if (beats.size() == PAGE_BEATS) begin
+          if (page_buffer.size() == PAGE_BEATS) begin
             if (waiting_data.size() != 0) begin
               int prog;
               prog = waiting_data.pop_front();
               progs[prog].first_beat_cycle = incoming_first_cycle;
-              progs[prog].first_beat = beats[0];
-              start_program(prog, beats);
+              progs[prog].first_beat = page_buffer[0];
+              start_program(prog);
             end else begin
-              early_pages.push_back(beats);
+              early_pages.push_back(page_buffer);
               early_first_cycles.push_back(incoming_first_cycle);
             end
           end
@@ -375,14 +378,14 @@ module psb_flash_bfm
           int prog;
           bit fail;
           prog = die_prog[die];
-          fail = program_fails(die_data[die], mode);
+          fail = program_fails(die, mode);
           if (fail) begin
             if (store.pages.exists(progs[prog].addr))
               tb_error($sformatf("program of %s, which is not erased", addr_text(progs[prog].addr)
                        ));
-            leave_failed(progs[prog].addr, die_data[die], mode);
+            leave_failed(progs[prog].addr, die, mode);
           end else begin
-            store_page(prog, die_data[die], 0);
+            store_page(prog, die, 0);
           end
           progs[prog].fail = fail;
           statuses.push_back('{progs[prog].tag, fail, die, prog});
@@ -411,14 +414,13 @@ module psb_flash_bfm
       end
       if (!reading && reads.size() != 0 && cycle >= reads[0].ready_at) begin
         read_op_t op;
-        beat_t page[];
         op = reads.pop_front();
-        store.read(op.addr, page);
+        store.read(op.addr, page_buffer);
         if (op.trailer_only) begin
           read_beats = new[TRAILER_BEATS];
-          foreach (read_beats[index]) read_beats[index] = page[CHUNKS*CODEWORD_BEATS+index];
+          foreach (read_beats[index]) read_beats[index] = page_buffer[CHUNKS*CODEWORD_BEATS+index];
         end else begin
-          read_beats = page;
+          read_beats = page_buffer;
         end
         read_pos = 0;
         read_tag = op.tag;

@@ -391,31 +391,42 @@ module tb_psb_top;
 
   int seals_checked;
 
+  // The seal page under check and the arrays its check fills. They sit here
+  // rather than in the functions because the simulator inlines the check
+  // into the clocked block and would construct every local array in every
+  // cycle.
+  beat_t seal_beats[];
+  beat_t seal_page[];
+  model_entry_t seal_entries[$];
+
+  function automatic beat_t seal_word(int word);
+    return seal_beats[(word/CHUNK_BEATS)*CODEWORD_BEATS+word%CHUNK_BEATS];
+  endfunction
+
   // Generation that the links of a seal give for page seq, or the seal's
   // own generation when it lists no links
-  function automatic bit [31:0] link_generation(beat_t beats[], int seq);
+  function automatic bit [31:0] link_generation(int seq);
     bit [31:0] found;
     int count;
-    found = beats[2112][63:32];
-    count = payload_word(beats, 1) [37:35];
+    found = seal_beats[2112][63:32];
+    count = seal_word(1) [37:35];
     for (int link = 0; link < count && link < CHAIN_LINKS; link++) begin
       beat_t word;
-      word = payload_word(beats, SEAL_LINK_FIRST + link);
+      word = seal_word(SEAL_LINK_FIRST + link);
       if (word[31:0] <= seq) found = word[63:32];
     end
     return found;
   endfunction
 
-  function automatic void check_seal(int prog, beat_t beats[]);
+  function automatic void check_seal(int prog);
     bit [31:0] generation;
     int n;
     int slot_count[int];
-    model_entry_t entries[$];
     bit listed[int];
     longint unsigned start;
 
-    generation = beats[2112][63:32];
-    n = beats[2113][11:0];
+    generation = seal_beats[2112][63:32];
+    n = seal_beats[2113][11:0];
     seals_checked++;
     if (u_host.waiting_ack.size() != 0)
       tb_error($sformatf(
@@ -446,8 +457,8 @@ module tb_psb_top;
       bit placed;
       bit unplaced;
       bit [31:0] owner;
-      unplaced = payload_word(beats, SEAL_UNPLACED_FIRST + seq / 64) [seq%64];
-      owner = link_generation(beats, seq);
+      unplaced = seal_word(SEAL_UNPLACED_FIRST + seq / 64) [seq%64];
+      owner = link_generation(seq);
       placed = 0;
       foreach (progs[index]) begin
         if (progs[index].magic && progs[index].generation == owner && progs[index].seq == seq &&
@@ -463,29 +474,28 @@ module tb_psb_top;
 
     // every acknowledged entry listed now has exactly one status and one home
     foreach (progs[index]) begin
-      beat_t page[];
       if (!progs[index].magic || progs[index].ptype != PT_DATA || progs[index].seq >= n ||
           progs[index].generation != link_generation(
-              beats, progs[index].seq
+              progs[index].seq
           ))
         continue;
       if (!progs[index].done || progs[index].fail || !store.pages.exists(progs[index].addr))
         continue;
-      page = store.pages[progs[index].addr];
+      seal_page = store.pages[progs[index].addr];
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (page[2113][24+slot]) begin
+        if (seal_page[2113][24+slot]) begin
           int entry;
-          entry = page[2116+2*slot][31:0];
+          entry = seal_page[2116+2*slot][31:0];
           slot_count[entry] = slot_count.exists(entry) ? slot_count[entry] + 1 : 1;
         end
       end
     end
-    u_host.listed(entries);
-    foreach (entries[index]) listed[entries[index].entry] = 1;
+    u_host.listed(seal_entries);
+    foreach (seal_entries[index]) listed[seal_entries[index].entry] = 1;
     for (int entry = 0; entry < MAX_ENTRIES; entry++) begin
       bit [1:0] status;
       int homes;
-      status = payload_word(beats, SEAL_STATUS_FIRST + entry / 32) [2*(entry%32)+:2];
+      status = seal_word(SEAL_STATUS_FIRST + entry / 32) [2*(entry%32)+:2];
       homes  = slot_count.exists(entry) ? slot_count[entry] : 0;
       if (listed.exists(entry) && status == ST_NOT_ACKED) begin
         accounting_violation = 1;
@@ -512,10 +522,9 @@ module tb_psb_top;
   always @(posedge clk) begin
     while (seal_progs.size() != 0) begin
       int prog;
-      beat_t beats[];
-      prog  = seal_progs.pop_front();
-      beats = seal_data[prog];
-      check_seal(prog, beats);
+      prog = seal_progs.pop_front();
+      seal_beats = seal_data[prog];
+      check_seal(prog);
     end
   end
 
