@@ -8,28 +8,31 @@ the branches of the ``rtl/`` files, counted over both builds together.
 How it is measured
 ------------------
 
-We build the small and the large top-level testbenches a second time with
-Verilator's ``--coverage-line`` and ``--coverage-user`` under
-``build/cov/top``. ``dv/cov/cov.vlt`` turns coverage off for every file under
-``dv/``, so the testbench, the BFMs and the reference model carry no coverage
-points. The two builds run one after the other, and each waits until 8 GB of
-memory is free, because a coverage build of the top takes about 3.2 GB in
-Verilator.
+The small and the large top-level testbenches of ``make test`` are built with
+Verilator's ``--coverage-line`` and ``--coverage-user``, so every top-level
+test run writes coverage data and no test runs twice. ``dv/cov/cov.vlt``
+turns coverage off for every file under ``dv/``, so the testbench, the BFMs
+and the reference model carry no coverage points. A build with
+``TOP_COVERAGE=0`` leaves the instrumentation out, as the mutant copies do.
 
-The tests are the top-level targets of ``make test`` themselves. The target
-runs them in a second make at ``-j 3`` with ``TOP_BUILD`` pointing at the
-coverage folder, so each test keeps its own seed, plusargs and PASS check.
-The binary that the tests call there is ``dv/cov/cov_run.sh``, which starts
-the coverage build with ``+verilator+coverage+file+`` set to a file of its
-own (``<build>_<test>_seed<seed>.dat``). A run that leaves no file fails its
-test. ``top-power_cut_short`` starts three simulator runs, so the suite makes
-47 runs from 45 targets.
+Each top-level test passes ``+verilator+coverage+file+`` with a file of its
+own, ``build/cov/data/<build>/<test>.dat``. After a pass it names the file in
+``<test>.expected`` next to it, and a failed run leaves neither.
+``top-power_cut_short`` starts three simulator runs and names three files, so
+the suite makes 47 runs from 45 targets. A rebuild of the top deletes the
+data of its old binary.
+
+``make coverage`` runs no simulation. It only reads what the last ``make
+test`` left, so it must come after it. It fails when a top-level test of
+``make test`` has no ``.expected`` file, when a file named there is missing
+or empty, or when a top build is older than its sources, since the data
+would then describe another design.
 
 Some tests are left out. ``top-model-check`` runs the reference model
-alone and has no RTL. ``power-cut`` and ``measure-dump`` are not part of
-``make test``. The unit testbenches (bch, wcq, fq, pwr) are not measured,
-because their rules build and run inside one recipe and would have to be
-copied to add coverage.
+alone and has no RTL, and tests listed in ``KNOWN_FAIL`` are not required.
+``power-cut`` and ``measure-dump`` are not part of ``make test``. The unit
+testbenches (bch, wcq, fq, pwr) are not measured, because their rules build
+and run inside one recipe.
 
 The files are merged with ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
@@ -54,9 +57,8 @@ continuous ``assign`` gets points only for the arms of a ``?:`` in it, so a
 plain ``assign`` is in neither figure. The top-level wrappers and the
 packages have no point that runs in simulation and so are not in the table.
 
-The target fails when a test fails, when a run leaves no coverage file, when
-an exclusion matches no point, or when either total is below 90%. It prints
-PASS otherwise.
+The target fails when a test's data is missing, when an exclusion matches no
+point, or when either total is below 90%. It prints PASS otherwise.
 
 Exclusions
 ----------

@@ -44,26 +44,58 @@ $(TOP_BUILD)/model_vectors.txt: dv/top/gen_model_vectors.py
 $(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) $(TOP_MODEL_INC) dv/top/tb_psb_model.sv $(TOP_PKGS) dv/top/top.mk
 	@mkdir -p $(@D)
 	($(TOP_VERILATOR) --top-module tb_psb_model --Mdir $(@D) $(TOP_PKGS) $(TOP_MODEL) \
-		dv/top/tb_psb_model.sv && $(MAKE) -j 2 -C $(@D) -f Vtb_psb_model.mk Vtb_psb_model) \
+		dv/top/tb_psb_model.sv && $(MAKE) -C $(@D) -f Vtb_psb_model.mk $(TOP_CXX_ARGS) Vtb_psb_model) \
 		> $(TOP_BUILD)/model.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/model.build.log; exit 1)
 
+# Both builds carry line and user coverage, so that one run of each test
+# serves make test and make coverage. TOP_COVERAGE=0 leaves it out (the
+# mutant copies). The flags are kept in a file, so that a change of them
+# rebuilds.
+TOP_COVERAGE ?= 1
+TOP_EXTRA_FLAGS ?=
+top_flags = $(if $(filter large,$(1)),-DPSB_LARGE) $(TOP_EXTRA_FLAGS) \
+	$(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user dv/cov/cov.vlt)
+TOP_COV_DATA := $(BUILD)/cov/data
+TOP_CXX_ARGS ?=
+
+$(foreach build,small large,$(shell mkdir -p $(TOP_BUILD)/$(build) && \
+	(echo '$(call top_flags,$(build))' | cmp -s - $(TOP_BUILD)/$(build)/flags || \
+	echo '$(call top_flags,$(build))' > $(TOP_BUILD)/$(build)/flags)))
+
 # Verilator and the C++ compiler run one after the other, so the memory of
-# the first (about 3 GB) is free before the second starts
-$(addprefix $(TOP_BUILD)/,$(addsuffix /Vtb_psb_top,small large)): $(TOP_BUILD)/%/Vtb_psb_top: $(TOP_DEPS)
+# the first (about 3 GB) is free before the second starts. The compile takes
+# its jobs from the make that called it. A rebuild drops the coverage data of
+# the old binary.
+$(addprefix $(TOP_BUILD)/,$(addsuffix /Vtb_psb_top,small large)): $(TOP_BUILD)/%/Vtb_psb_top: $(TOP_DEPS) \
+		dv/cov/cov.vlt $(TOP_BUILD)/%/flags
 	@mkdir -p $(@D)
-	($(TOP_VERILATOR) --top-module tb_psb_top $(if $(filter large,$*),-DPSB_LARGE) --Mdir $(@D) \
-		$(call top_rtl,$*) $(TOP_DV) && $(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
+	@rm -rf $(TOP_COV_DATA)/$*
+	($(TOP_VERILATOR) --top-module tb_psb_top $(call top_flags,$*) --Mdir $(@D) \
+		$(call top_rtl,$*) $(TOP_DV) && $(MAKE) -C $(@D) -f Vtb_psb_top.mk $(TOP_CXX_ARGS) Vtb_psb_top) \
 		> $(TOP_BUILD)/$*.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/$*.build.log; exit 1)
 
-# Run one test and fail unless its own PASS line is there and it exited cleanly.
+# With TOP_BUILDS_AT_ONCE=1 the large build waits for the small one, for
+# machines without memory for both
+TOP_BUILDS_AT_ONCE ?= 2
+ifeq ($(TOP_BUILDS_AT_ONCE),1)
+$(TOP_BUILD)/large/Vtb_psb_top: | $(TOP_BUILD)/small/Vtb_psb_top
+endif
+
+# Run one test and fail unless its own PASS line is there and it exited
+# cleanly. Its coverage file goes under the build's data folder, named in
+# <test>.expected, and a failed run leaves neither.
 # $(1) test, $(2) build, $(3) seed, $(4) extra plusargs
 define top_run
-	@$(TOP_BUILD)/$(2)/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$(3) +test=$(1) $(4) \
-		> $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
+	@data=$(TOP_COV_DATA)/$(2); mkdir -p $$data; rm -f $$data/$(1).expected $$data/$(1).dat; \
+	start=$$(date +%s); \
+	$(TOP_BUILD)/$(2)/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$(3) +test=$(1) $(4) \
+		+verilator+coverage+file+$$data/$(1).dat > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
 	grep -v '^- ' $(TOP_BUILD)/$(1).log | tail -n 25; \
 	if [ $$status -ne 0 ] || ! grep -q '^$(1): PASS' $(TOP_BUILD)/$(1).log; then \
 		grep -q '^$(1): FAIL' $(TOP_BUILD)/$(1).log || echo "$(1): FAIL (exit $$status, no result line)"; \
-		echo "log in $(TOP_BUILD)/$(1).log"; exit 1; fi
+		rm -f $$data/$(1).dat; echo "log in $(TOP_BUILD)/$(1).log"; exit 1; fi; \
+	echo $$data/$(1).dat > $$data/$(1).expected; \
+	echo "$(1): $$(( $$(date +%s) - start )) s"
 endef
 
 top-model-check: $(TOP_BUILD)/model/Vtb_psb_model $(TOP_BUILD)/model_vectors.txt
@@ -182,11 +214,13 @@ top-large_tag_pages: $(TOP_BUILD)/large/Vtb_psb_top
 # agree with the model.
 define power_cut_run
 	@start=$$(date +%s); per=$$(( $(1) / $(2) )); \
+	data=$(TOP_COV_DATA)/small; mkdir -p $$data; rm -f $$data/$(5).expected $$data/$(5)_*.dat; \
 	for job in $$(seq 0 $$(( $(2) - 1 ))); do \
 		count=$$per; [ $$job -eq $$(( $(2) - 1 )) ] && count=$$(( $(1) - job * per )); \
 		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( $(4) + job )) \
 			+test=power_cut +first_trial=$$(( job * per )) +trials=$$count +timeout=2000000000 \
-			+max_misses=$$(( $(1) - $(3) )) > $(TOP_BUILD)/$(5)_$$job.log 2>&1 & \
+			+max_misses=$$(( $(1) - $(3) )) +verilator+coverage+file+$$data/$(5)_$$job.dat \
+			> $(TOP_BUILD)/$(5)_$$job.log 2>&1 & \
 	done; wait; failed=0; \
 	agreed=0; runs=0; for job in $$(seq 0 $$(( $(2) - 1 ))); do \
 		log=$(TOP_BUILD)/$(5)_$$job.log; grep '^\[.*miss:' $$log; \
@@ -199,7 +233,9 @@ define power_cut_run
 		END {for (name in count) print "power_cut: " name ": " count[name]}' | sort; \
 	echo "power_cut: $$agreed of $$runs resumes agree with the model, $$(( $$(date +%s) - start )) s"; \
 	if [ $$failed -ne 0 ] || [ $$runs -ne $(1) ] || [ $$agreed -lt $(3) ]; then \
-		echo "power_cut: FAIL"; exit 1; fi; echo "power_cut: PASS"
+		rm -f $$data/$(5)_*.dat; echo "power_cut: FAIL"; exit 1; fi; \
+	for job in $$(seq 0 $$(( $(2) - 1 ))); do echo $$data/$(5)_$$job.dat; done > $$data/$(5).expected; \
+	echo "power_cut: PASS"
 endef
 
 POWER_CUT_TRIALS ?= 2000
