@@ -307,8 +307,10 @@ def make(copy, build, targets, timeout, extra=()):
     # name rtl/ directly and would otherwise build the clean design.
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    # The copies build the top without coverage, which only the tests of the
+    # design need.
     command = ["make", "-C", str(copy), f"RTL={copy / 'rtl'}", f"BUILD={build}",
-               *extra, *targets]
+               "TOP_COVERAGE=0", *extra, *targets]
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with open(build / "make.log", "w") as log:
@@ -470,6 +472,8 @@ def run(args):
     rows = [row for row in read_table()
             if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
+    if args.test:
+        rows = [row | {"test": args.test} for row in rows]
     if not rows:
         raise SystemExit("no rows selected")
     build = ROOT / args.build
@@ -553,6 +557,7 @@ def main():
     running = commands.add_parser("run")
     running.add_argument("--units", nargs="*", default=[])
     running.add_argument("--ids", nargs="*", default=[])
+    running.add_argument("--test", help="run the rows against this target instead of their own")
     running.add_argument("-j", "--jobs", type=int, default=3)
     running.add_argument("--timeout", type=int, default=600)
     running.add_argument("--base-timeout", type=int, default=3600,

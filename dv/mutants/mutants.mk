@@ -14,5 +14,5 @@ MUTANT_ARGS := -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --base-timeout $(MU
 .PHONY: mutants
 
 mutants: bch-vectors
-	$(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
+	TOP_BUILDS_AT_ONCE=$(TOP_BUILDS_AT_ONCE) $(PYTHON) scripts/mutants.py --build $(BUILD)/mutants run $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) \
 		$(MUTANT_ARGS)
