@@ -33,6 +33,13 @@ TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
 TOP_MEASURE := power-cut measure-dump
 
+# The slowest tests, which CI names ahead of make test so that they start
+# as soon as their build is done
+TOP_FIRST := top-repeat_recharged top-repeat_chain top-power_cut_short top-repeat_cases \
+	top-order_cases top-large_tag_pages
+.PHONY: top-first
+top-first: $(filter-out $(KNOWN_FAIL),$(TOP_FIRST))
+
 .PHONY: top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS)) $(TOP_MEASURE)

@@ -75,10 +75,20 @@ make mutants   # every mutation row, each selected in turn in one mutant copy of
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 ```
 
-CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
-`mutants`, the last with the mutation rows of every unit (`doc/mutants.rst`). The full-size dump (`measure-dump`), the power-cut trials
-(`power-cut`), `make model` and `make synth` run outside it because of their
-run time.
+CI (`.ci/run`) runs five stages one after the other: `lint` with `elab`,
+`test`, `coverage`, `formal` and `mutants`, the last with the mutation rows
+of every unit (`doc/mutants.rst`). It takes its job count from `nproc`,
+prints the wall time of each stage, and stops at the first stage that fails.
+The full-size dump (`measure-dump`), the power-cut trials (`power-cut`),
+`make model` and `make synth` run outside it because of their run time.
+
+The two top-level testbenches are built once, with coverage
+instrumentation, and every top-level test of `make test` leaves its coverage
+data under `build/cov/data`. `make coverage` only merges and summarizes that
+data, so it must follow `make test`, and it fails when a test's data is
+missing (`doc/coverage.rst`). `make test` prints the run time of each
+top-level test. The mutant copies of the RTL are built without coverage
+(`TOP_COVERAGE=0`).
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
