@@ -64,17 +64,21 @@ were drawn with seed 2027 and ``draw --add --kind control --count 3``. The
 ``--kind`` option walks the same shuffled list but keeps only lines of the
 given kind. The table again holds 30 rows, 15 of each kind.
 
-The test of a row is chosen by unit. The bchenc, bchdec and wcq rows use the
-unit's own testbench. Every other unit uses the top-level test that exercises
-it most: ``top-fence_latency`` for pwrmon, ``top-fence_cases`` for fence,
-``top-dram_error`` for rdma, ``top-resume_damage`` for resume,
-``top-smoke_dump`` for regs and ``top-all_classes`` for seq, fq and ckpt.
-Row m13 was moved to ``top-regs_cases`` once that test existed, because no
-other test writes an out-of-range ``PAGES_PER_BLOCK``, row m07 to
-``top-one_channel``, the only test with a disabled channel, and row m23 to
-``top-resume_stop``, the only test with a power fault during a resume.
-Row m09, in the read path of fq, was moved to ``top-resume_damage``, because
-``top-all_classes`` never reads the flash.
+At the draw the test of a row is chosen by unit: the unit's own testbench
+for bchenc, bchdec and wcq, and otherwise the top-level test that exercises
+the unit most. Since a row only needs some test that kills it, each row now
+has the cheapest one we found. Every small-build row was run on the mutant
+copy against the cheap top-level tests in order of their run time
+(``top-regs_cases``, ``top-log_cases``, ``top-health_reset``,
+``top-fence_latency``, ``top-dram_error``, ``top-smoke_dump``,
+``top-one_channel``, ``top-resume_no_dump``, ``top-resume_basic``) and takes
+the first that killed it. Row m22 is killed by ``top-flush_at_fence``. Rows
+m05, m08 and m23 survived every one of them and keep ``top-fence_cases``,
+``top-all_classes`` and ``top-resume_stop`` (the only test with a power
+fault during a resume). Row m12 can only be seen on the large build and
+keeps ``top-large_read_turns``, which also kills m04 at its first reset. No
+row uses a unit testbench now, so the mutation run builds only the two
+top-level copies.
 
 Candidate lines
 ---------------
@@ -142,9 +146,14 @@ and runs each of their tests with no row selected (``build/mutants/base``).
 A row whose test fails there is reported as not run. Each row then runs its
 test in ``build/mutants/rows/<id>``, which links the testbenches built in
 ``base``, with ``SIM_ARGS=+mutant=<n>`` (the Makefile passes ``SIM_ARGS`` to
-every simulation run). The wcq and fq testbenches are built inside their
-test recipe and so are built again for each of their rows. The BCH vectors
+every simulation run). The copies are built with ``TOP_COVERAGE=0``, since
+only the tests of the design feed ``make coverage``. The wcq and fq
+testbenches are built inside their test recipe, so a row on ``test-wcq`` or
+``test-fq`` would build them again, and no row uses them. The BCH vectors
 of the normal build are linked in, so galois runs once.
+
+``scripts/mutants.py run --ids <rows> --test <target>`` runs rows against
+another target, which is how the cheaper tests above were found.
 
 A row is judged from the make result and its log:
 
@@ -198,59 +207,66 @@ In the table, ``Line`` is where the script finds the line today.
 ===== ======= ======================== ===== ======== ==================== ===================
 Row   Unit    File                     Line  Kind     Test                 Result
 ===== ======= ======================== ===== ======== ==================== ===================
-m01   wcq     psb_wcq.sv               206   control  test-wcq             killed
-m02   resume  psb_resume_scan.sv       373   data     top-resume_damage    killed
+m01   wcq     psb_wcq.sv               206   control  top-dram_error       killed
+m02   resume  psb_resume_scan.sv       373   data     top-resume_basic     killed
 m03   resume  psb_resume_scan.sv       500   data     top-resume_damage    equivalent (eqy)
-m04   rdma    psb_rdma_lane.sv         347   data     top-large_dump       killed
+m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            91    data     top-one_channel      killed
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes      killed
-m09   fq      psb_fq_read.sv           186   control  top-resume_damage    killed
-m10   fq      psb_fq_pool.sv           187   data     top-all_classes      killed
-m11   fq      psb_fq_read.sv           120   data     top-all_classes      killed
+m09   fq      psb_fq_read.sv           186   control  top-resume_no_dump   killed
+m10   fq      psb_fq_pool.sv           187   data     top-regs_cases       killed
+m11   fq      psb_fq_read.sv           120   data     top-regs_cases       killed
 m12   rdma    psb_rdma.sv              432   data     top-large_read_turns killed
 m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed
-m14   resume  psb_resume_table.sv      320   data     top-resume_damage    killed
+m14   resume  psb_resume_table.sv      320   data     top-regs_cases       killed
 m15   rdma    psb_rdma.sv              220   control  top-dram_error       killed
-m16   fq      psb_fq.sv                336   control  top-all_classes      killed
-m18   rdma    psb_rdma.sv              412   data     top-dram_error       killed
-m19   resume  psb_resume_table.sv      135   control  top-resume_damage    killed
-m20   ckpt    psb_ckpt_seal.sv         241   data     top-all_classes      killed
-m21   bchdec  psb_bchdec_syn.sv        117   data     test-bchdec          killed
-m22   wcq     psb_wcq.sv               265   data     test-wcq             killed
+m16   fq      psb_fq.sv                336   control  top-dram_error       killed
+m18   rdma    psb_rdma.sv              412   data     top-regs_cases       killed
+m19   resume  psb_resume_table.sv      135   control  top-regs_cases       killed
+m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
+m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
+m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
 m23   seq     psb_seq.sv               252   control  top-resume_stop      killed
-m24   fq      psb_fq_place.sv          320   control  top-all_classes      killed
-m25   bchenc  psb_bchenc.sv            304   control  test-bchenc          killed
-m26   regs    psb_regs.sv              477   control  top-smoke_dump       killed
+m24   fq      psb_fq_place.sv          320   control  top-dram_error       killed
+m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
+m26   regs    psb_regs.sv              477   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
-m29   regs    psb_regs_event.sv        89    control  top-smoke_dump       killed
-m30   resume  psb_resume_scan.sv       386   control  top-resume_damage    killed
+m29   regs    psb_regs_event.sv        89    control  top-regs_cases       killed
+m30   resume  psb_resume_scan.sv       386   control  top-resume_no_dump   killed
 m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
-m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency    killed
+m32   pwrmon  psb_pwrmon.sv            133   control  top-regs_cases       killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
 ===== ======= ======================== ===== ======== ==================== ===================
 
-Row m16 keeps the status hold register set after its release, and
-``top-all_classes`` stops on the ``a_status_not_owed`` assertion in
-``psb_fq_place``.
+With their tests of the table, most rows die on an assertion or a testbench
+check within the first cycles of the test:
 
-Rows m02 and m30 stall the scan, and ``top-resume_damage`` stops at its
-cycle watchdog. Rows m20 and m24 stall the seal and the page dispatch, and
-``top-all_classes`` fails while it waits for the dump's interrupt.
+===== ==================== ===================================================
+Row   Test                 What stops it
+===== ==================== ===================================================
+m01   top-dram_error       the wcq sweep never ends, so the host model sees
+                           its first completions refused
+m04   top-large_read_turns ``a_quiet_in_reset`` in ``psb_rdma_lane`` at the
+                           first reset
+m10   top-regs_cases       an APB access to the pool window (0x4000) never
+                           completes
+m11   top-regs_cases       ``a_status_known`` in ``psb_fq_read``
+m13   top-regs_cases       ``a_geometry_legal`` in ``psb_regs_cfg``
+m14   top-regs_cases       ``a_scan_answer_expected`` in ``psb_regs``
+m18   top-regs_cases       ``a_dram_error_burst`` in ``psb_regs``
+m19   top-regs_cases       ``a_quiet_in_reset`` in ``psb_resume_table``
+m22   top-flush_at_fence   ``a_no_stray_response`` in ``psb_fence``
+m25   top-regs_cases       ``a_skid_only_when_full`` in ``psb_bchenc``
+m26   top-regs_cases       the RELEASE command stays busy
+m29   top-regs_cases       ``a_irq_bits_sourced`` in ``psb_regs_event``
+===== ==================== ===================================================
 
-Row m14 sets the window request register during reset, and the
-``a_scan_answer_expected`` assertion in ``psb_regs`` fires on the answer that
-nobody asked for. Row m19 raises the window's ready during reset, and
-``a_quiet_in_reset`` in ``psb_resume_table`` fires. Row m08 rounds the
-journal end down instead of up. ``top-all_classes`` ends its journal at
-0x1A00, which is not a whole KiB, and its payload check against the model
-fails.
-
-Row m09 never pops a channel's read queue after the last beat of a read. It
-passed ``top-all_classes``, which does no reads. On the same build
-``top-resume_damage`` stopped at its cycle watchdog, so that is its test now.
-Row m11 lets the read path take a status word that is not valid, and the
-``a_status_known`` assertion in ``psb_fq_read`` fires.
+Rows m02, m09, m21 and m30 stall the resume (the scan, a channel's read
+queue and the decoder's syndrome input), and their tests run to the cycle
+watchdog, about 80 s each. Row m08 rounds the journal end down instead of
+up. ``top-all_classes`` ends its journal at 0x1A00, which is not a whole
+KiB, and its payload check against the model fails.
 
 Row m23 ignores a power fault during a resume. It passed
 ``top-all_classes``, which never resumes, so its test is now
@@ -296,11 +312,12 @@ was run on this row. No waivers are left.
 Continuous integration
 ----------------------
 
-CI runs ``make mutants MUTANT_JOBS=4 MUTANT_TIMEOUT=1200``, which covers the
-rows of every unit. Every unit's own tests pass in ``make test``, so every
-unit's rows are in. Because one copy holds all rows, the run costs two
-top-level builds (small and large) and the small unit testbenches, one run
-of each test with no row selected, and one test run for each row.
+CI runs ``make mutants`` with ``MUTANT_JOBS`` set to the machine's job
+count and ``MUTANT_TIMEOUT=1800``, which covers the rows of every unit.
+Every unit's own tests pass in ``make test``, so every unit's rows are in.
+Because one copy holds all rows, the run costs two top-level builds (small
+and large), one run of each of the ten tests with no row selected, and one
+test run for each row. The builds take nearly all of it.
 
 Rows shown equivalent or waived are listed in ``dv/mutants/settled.tsv``. The
 script does not run them, reports them as ``equivalent`` or ``waived`` and
