@@ -100,10 +100,10 @@ Branches     at least 90%   97.9%    1,280 of 1,308
 Cover props  listed only    2 of 2   hit 194 and 5,481 times
 ============ ============== ======== ===========
 
-Every one of the 45 test targets passed. On a shared host the runs and the
-summary took 491 s at ``-j 3``. The two coverage builds took about 9 minutes
-(small) and 13 minutes (large) before that, and are reused while the RTL and
-the testbench are unchanged.
+Every one of the 45 test targets passed. These figures were measured with
+the earlier flow, which built separate coverage testbenches and ran every
+test a second time on them, with the same tests, seeds and instrumentation
+as the test builds now carry.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
