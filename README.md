@@ -77,8 +77,9 @@ make synth     # ASAP7 synthesis and slow-corner timing of the large build (outs
 
 CI (`.ci/run`) runs five stages one after the other: `lint` with `elab`,
 `test`, `coverage`, `formal` and `mutants`, the last with the mutation rows
-of every unit (`doc/mutants.rst`). It takes its job count from `nproc`,
-prints the wall time of each stage, and stops at the first stage that fails.
+of every unit (`doc/mutants.rst`). It takes its job count from `nproc`
+(`CI_JOBS` overrides it), prints the wall time and the CPU time of each
+stage, and stops at the first stage that fails.
 The full-size dump (`measure-dump`), the power-cut trials (`power-cut`),
 `make model` and `make synth` run outside it because of their run time.
 
