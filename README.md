@@ -75,9 +75,10 @@ make mutants   # every mutation row, each selected in turn in one mutant copy of
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 ```
 
-CI (`.ci/run`) runs five stages one after the other: `lint` with `elab`,
-`test`, `coverage`, `formal` and `mutants`, the last with the mutation rows
-of every unit (`doc/mutants.rst`). It takes its job count from `nproc`
+CI (`.ci/run`) runs the targets `lint`, `elab`, `test`, `coverage`,
+`formal` and `mutants` in that order, as five stages (`lint` and `elab`
+share one), the last with the mutation rows of every unit
+(`doc/mutants.rst`). It takes its job count from `nproc`
 (`CI_JOBS` overrides it), prints the wall time and the CPU time of each
 stage, and stops at the first stage that fails.
 The full-size dump (`measure-dump`), the power-cut trials (`power-cut`),
