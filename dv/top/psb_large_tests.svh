@@ -895,6 +895,8 @@ task automatic test_large_resume_reset();
   wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
   load_scan(scan);
   large_resume(scan, 1, 0);
+endtask
+
 // The first choice of a lane after reset
 
 // With ARREADY high in every cycle, a read handshakes in the cycle that
