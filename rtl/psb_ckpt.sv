@@ -619,7 +619,7 @@ module psb_ckpt
     if (cmd_take) begin
       cmd_r <= i_cmd;
     end
-    if (!kept_valid_r) begin
+    if (commit_go && !kept_valid_r) begin
       kept_r <= live;
     end
   end
@@ -664,6 +664,16 @@ module psb_ckpt
   a_freeze_before_drain :
   assert property (p_freeze_before_drain)
   else $error("psb_ckpt freeze while seq is in DRAIN");
+
+  // A freeze after an abort keeps the results of the dump before both.
+  property p_kept_once;
+    @(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |=> $stable(
+        kept_r
+    );
+  endproperty
+  a_kept_once :
+  assert property (p_kept_once)
+  else $error("psb_ckpt kept results changed while shown");
 
   property p_command_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) cmd_pending_r && cmd_done && cmd_r != CK_START &&
