@@ -42,15 +42,19 @@ module psb_seq_chain
   logic generation_ok_r;
   logic settled;
   logic running;
+  logic chain_open;
   logic wants_repeat;
   logic seal_rule;
 
   assign settled = (i_mode == MODE_IDLE) || (i_mode == MODE_SEALED);
   assign running = i_mode inside {MODE_DRAIN, MODE_JOURNAL, MODE_SEAL, MODE_RESUME};
 
-  // A held fault acts in the first cycle of SEALED or IDLE.
+  // A held fault acts in the first cycle of SEALED or IDLE. The write flag
+  // from regs comes one cycle after the write's own edge, so it closes the
+  // chain at once to keep a fault in that cycle from starting a dump.
   assign o_fault = settled && (i_fault || remember_r);
-  assign wants_repeat = o_fault && chain_open_r && incomplete_r;
+  assign chain_open = chain_open_r && !i_config_write;
+  assign wants_repeat = o_fault && chain_open && incomplete_r;
 
   // Resume falls back by one generation only, so a dump whose seal was not
   // placed may not be followed by another one once the chain has a seal.
@@ -118,7 +122,8 @@ module psb_seq_chain
   else $error("psb_seq_chain chain still open after the failed-seal refusal");
 
   property p_no_repeat_without_arm;
-    @(posedge i_clk) disable iff (!i_rst_n) o_repeat |-> chain_open_r && incomplete_r;
+    @(posedge i_clk) disable iff (!i_rst_n) o_repeat |-> chain_open_r && !i_config_write &&
+        incomplete_r;
   endproperty
   a_no_repeat_without_arm :
   assert property (p_no_repeat_without_arm)
