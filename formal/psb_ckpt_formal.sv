@@ -208,6 +208,8 @@ module psb_ckpt_formal
       .o_seal_failed     (o_seal_failed),
       .o_incomplete      (incomplete),
       .i_drain           (in_drain),
+      // the harness never aborts a freeze
+      .i_freeze_wait     (1'b1),
       .o_ent_done_valid  (ent_done_valid),
       .o_ent_done_count  (ent_done_count),
       .i_rec_valid       (rec_valid_r),

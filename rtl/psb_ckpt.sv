@@ -35,6 +35,7 @@ module psb_ckpt
     output logic       o_seal_failed,
     output logic       o_incomplete,
     input  logic       i_drain,
+    input  logic       i_freeze_wait,
     output logic       o_ent_done_valid,
     output logic [2:0] o_ent_done_count,
 
@@ -510,10 +511,12 @@ module psb_ckpt
     if (record_valid && !record_placed && record_type == PT_JOURNAL) trunc_nxt = 1'b1;
   end
 
+  // A freeze that the sequencer no longer waits for was aborted by a power
+  // return, so its truncation is not an event of any dump.
   always_comb begin
     o_events = '0;
     o_events[EV_POOL_EXHAUSTED] = exhausted_event;
-    o_events[EV_JOURNAL_TRUNC] = trunc_event_r;
+    o_events[EV_JOURNAL_TRUNC] = trunc_event_r && (i_freeze_wait || !started_r);
     o_events[EV_PAGE_UNPLACED] = unplaced_event_r;
   end
 

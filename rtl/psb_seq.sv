@@ -72,6 +72,7 @@ module psb_seq
     output logic                     o_ck_repeat,
     input  logic                     i_ck_started,
     input  logic                     i_ck_refused,
+    output logic                     o_ck_freeze_wait,
     input  logic                     i_ck_journal_done,
     input  logic                     i_ck_sealed,
     input  logic                     i_ck_seal_failed,
@@ -116,6 +117,7 @@ module psb_seq
   logic                       generation_ok;
   logic                       arm_go;
   logic                       seal_end;
+  logic                       freeze_wait;
   logic                       freeze_refused;
   logic    [SHED_DOMAINS-1:0] shed_r;
   logic    [SHED_DOMAINS-1:0] shed_nxt;
@@ -164,8 +166,9 @@ module psb_seq
 
   // An aborted freeze can leave an older start outstanding, so only the
   // answer to our own start counts.
-  assign freeze_refused = (mode_r == MODE_QUIESCE) && (step_r == STEP_FREEZE) && i_ck_refused &&
-      !ck_valid_r && (starts_r == STARTS_W'(1));
+  assign freeze_wait = (mode_r == MODE_QUIESCE) && (step_r == STEP_FREEZE) && !ck_valid_r &&
+      (starts_r == STARTS_W'(1));
+  assign freeze_refused = freeze_wait && i_ck_refused;
 
   psb_seq_cmd u_cmd (
       .i_clk          (i_clk),
@@ -528,14 +531,15 @@ module psb_seq
     end
   end
 
-  assign o_mode          = mode_r;
-  assign o_flush_hold    = !(mode_r inside {MODE_IDLE, MODE_ARMED, MODE_RESUME});
-  assign o_health_enable = (mode_r inside {MODE_IDLE, MODE_ARMED});
-  assign o_shed_req      = shed_r;
-  assign o_quiesce_req   = quiesce_r;
-  assign o_ck_cmd_valid  = ck_valid_r;
-  assign o_ck_cmd        = ck_cmd_r;
-  assign o_ck_repeat     = ck_repeat_r;
+  assign o_mode           = mode_r;
+  assign o_flush_hold     = !(mode_r inside {MODE_IDLE, MODE_ARMED, MODE_RESUME});
+  assign o_health_enable  = (mode_r inside {MODE_IDLE, MODE_ARMED});
+  assign o_shed_req       = shed_r;
+  assign o_quiesce_req    = quiesce_r;
+  assign o_ck_cmd_valid   = ck_valid_r;
+  assign o_ck_cmd         = ck_cmd_r;
+  assign o_ck_repeat      = ck_repeat_r;
+  assign o_ck_freeze_wait = freeze_wait;
 
   // -------------------------------------------------------------------------
   // Class walk, record stage and energy rule

@@ -177,6 +177,7 @@ module psb_top
   logic        [ENTRY_CNT_W-1:0]                  ck_poisoned;
   logic        [  SEQ_CNT_W-1:0]                  ck_pages;
   logic                                           ck_refused;
+  logic                                           ck_freeze_wait;
   logic                                           ck_chain_full;
   logic        [      GEN_W-1:0]                  ck_dump_generation;
   logic        [ APB_DATA_W-1:0]                  ck_dump_links;
@@ -350,6 +351,7 @@ module psb_top
       .o_ck_repeat        (ck_repeat),
       .i_ck_started       (ck_started),
       .i_ck_refused       (ck_refused),
+      .o_ck_freeze_wait   (ck_freeze_wait),
       .i_ck_journal_done  (ck_journal_done),
       .i_ck_sealed        (ck_sealed),
       .i_ck_seal_failed   (ck_seal_failed),
@@ -452,6 +454,7 @@ module psb_top
       .o_seal_failed     (ck_seal_failed),
       .o_incomplete      (ck_incomplete),
       .i_drain           (mode_drain),
+      .i_freeze_wait     (ck_freeze_wait),
       .o_ent_done_valid  (ck_ent_done_valid),
       .o_ent_done_count  (ck_ent_done_count),
       .i_rec_valid       (rec_valid),
