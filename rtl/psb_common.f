@@ -3,7 +3,9 @@ psb_gf_pkg.sv
 psb_crc_pkg.sv
 psb_fq_pkg.sv
 psb_resume_pkg.sv
+psb_ram_pkg.sv
 psb_sync.sv
+psb_ram_hold.sv
 psb_ram_sp.sv
 psb_ram_1r1w.sv
 psb_fifo.sv

@@ -17,41 +17,22 @@ module psb_ram_1r1w #(
   // memory limit is then built from fakeregfile macros, everything else
   // stays in flops.
 `ifdef PSB_FAKERAM
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+  import psb_ram_pkg::*;
 
   // macro shapes
   localparam int KINDS = 2;
   localparam int KIND_128X64 = 0;
   localparam int KIND_64X64 = 1;
 
-  // A macro is charged its bits plus a fixed periphery, so the choice
-  // leans towards few large macros over many small exact ones.
-  localparam int MACRO_OVERHEAD_BITS = 8192;
-  localparam int MACRO_WIDTH = 64;
+  // one shape per kind, in kind order
+  localparam shape_table_t SHAPES = '{
+      '{depth: 128, width: 64},
+      '{depth: 64, width: 64},
+      '0,
+      '0
+  };
 
-  function automatic int macro_depth(int kind);
-    case (kind)
-      KIND_128X64: return 128;
-      default:     return 64;
-    endcase
-  endfunction
-
-  function automatic int tile_cost(int kind);
-    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    int cols = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    return rows * cols * (macro_depth(kind) * MACRO_WIDTH + MACRO_OVERHEAD_BITS);
-  endfunction
-
-  function automatic int cheapest_kind();
-    int best = 0;
-    for (int kind = 1; kind < KINDS; kind++) begin
-      if (tile_cost(kind) < tile_cost(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit USE_MACRO = use_macro(WIDTH, DEPTH);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -76,25 +57,22 @@ module psb_ram_1r1w #(
   end else begin : g_macro
 `ifdef PSB_FAKERAM
     // tile geometry
-    localparam int KIND = cheapest_kind();
-    localparam int MACRO_DEPTH = macro_depth(KIND);
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int TILE_ADDR_W = MACRO_ADDR_W + ROW_W;
-    localparam int LINE_W = COLS * MACRO_WIDTH;
+    localparam tile_geometry_t TILE = tile_geometry(WIDTH, DEPTH, SHAPES, KINDS);
+    localparam int KIND = TILE.kind;
+    localparam int MACRO_WIDTH = TILE.macro_width;
+    localparam int MACRO_ADDR_W = TILE.macro_addr_w;
+    localparam int ROWS = TILE.rows;
+    localparam int COLS = TILE.cols;
+    localparam int ROW_W = TILE.row_w;
+    localparam int TILE_ADDR_W = TILE.tile_addr_w;
+    localparam int LINE_W = TILE.line_w;
 
     logic [TILE_ADDR_W-1:0] waddr;
     logic [TILE_ADDR_W-1:0] raddr;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
     logic [LINE_W-1:0] wdata;
-    logic [LINE_W-1:0] line[ROWS];
-    logic read_r;
-    logic [ROW_W-1:0] row_r;
-    logic [WIDTH-1:0] fresh;
-    logic [WIDTH-1:0] hold_r;
+    logic [ROWS-1:0][LINE_W-1:0] line;
 
     // address decode
     assign waddr     = TILE_ADDR_W'(i_waddr);
@@ -138,21 +116,17 @@ module psb_ram_1r1w #(
       end
     end
 
-    // The macro output is only defined in the cycle after a read, while the
-    // flop model holds its last read word. We keep a copy of that word so
-    // owners see the same thing in both builds.
-    always_ff @(posedge i_clk) begin
-      read_r <= i_re;
-      if (i_re) begin
-        row_r <= read_row;
-      end
-      if (read_r) begin
-        hold_r <= fresh;
-      end
-    end
-
-    assign fresh   = line[row_r][WIDTH-1:0];
-    assign o_rdata = read_r ? fresh : hold_r;
+    psb_ram_hold #(
+        .WIDTH (WIDTH),
+        .LINE_W(LINE_W),
+        .ROWS  (ROWS)
+    ) u_hold (
+        .i_clk  (i_clk),
+        .i_read (i_re),
+        .i_row  (read_row),
+        .i_lines(line),
+        .o_rdata(o_rdata)
+    );
 `endif
   end
 

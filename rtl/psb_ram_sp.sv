@@ -16,8 +16,7 @@ module psb_ram_sp #(
   // memory limit is then built from fakeram macros, everything else stays in
   // flops.
 `ifdef PSB_FAKERAM
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+  import psb_ram_pkg::*;
 
   // macro shapes
   localparam int KINDS = 4;
@@ -26,42 +25,15 @@ module psb_ram_sp #(
   localparam int KIND_256X64 = 2;
   localparam int KIND_512X8 = 3;
 
-  // A macro is charged its bits plus a fixed periphery, so the choice
-  // leans towards few large macros over many small exact ones.
-  localparam int MACRO_OVERHEAD_BITS = 8192;
+  // one shape per kind, in kind order
+  localparam shape_table_t SHAPES = '{
+      '{depth: 2048, width: 39},
+      '{depth: 256, width: 32},
+      '{depth: 256, width: 64},
+      '{depth: 512, width: 8}
+  };
 
-  function automatic int macro_depth(int kind);
-    case (kind)
-      KIND_2048X39: return 2048;
-      KIND_512X8:   return 512;
-      default:      return 256;
-    endcase
-  endfunction
-
-  function automatic int macro_width(int kind);
-    case (kind)
-      KIND_2048X39: return 39;
-      KIND_256X32:  return 32;
-      KIND_256X64:  return 64;
-      default:      return 8;
-    endcase
-  endfunction
-
-  function automatic int tile_cost(int kind);
-    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    int cols = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    return rows * cols * (macro_depth(kind) * macro_width(kind) + MACRO_OVERHEAD_BITS);
-  endfunction
-
-  function automatic int cheapest_kind();
-    int best = 0;
-    for (int kind = 1; kind < KINDS; kind++) begin
-      if (tile_cost(kind) < tile_cost(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit USE_MACRO = use_macro(WIDTH, DEPTH);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -86,25 +58,21 @@ module psb_ram_sp #(
   end else begin : g_macro
 `ifdef PSB_FAKERAM
     // tile geometry
-    localparam int KIND = cheapest_kind();
-    localparam int MACRO_DEPTH = macro_depth(KIND);
-    localparam int MACRO_WIDTH = macro_width(KIND);
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int TILE_ADDR_W = MACRO_ADDR_W + ROW_W;
-    localparam int LINE_W = COLS * MACRO_WIDTH;
+    localparam tile_geometry_t TILE = tile_geometry(WIDTH, DEPTH, SHAPES, KINDS);
+    localparam int KIND = TILE.kind;
+    localparam int MACRO_WIDTH = TILE.macro_width;
+    localparam int MACRO_ADDR_W = TILE.macro_addr_w;
+    localparam int ROWS = TILE.rows;
+    localparam int COLS = TILE.cols;
+    localparam int ROW_W = TILE.row_w;
+    localparam int TILE_ADDR_W = TILE.tile_addr_w;
+    localparam int LINE_W = TILE.line_w;
 
     logic [TILE_ADDR_W-1:0] addr;
     logic [ROW_W-1:0] row;
     logic [LINE_W-1:0] wdata;
-    logic [LINE_W-1:0] line[ROWS];
+    logic [ROWS-1:0][LINE_W-1:0] line;
     logic read;
-    logic read_r;
-    logic [ROW_W-1:0] row_r;
-    logic [WIDTH-1:0] fresh;
-    logic [WIDTH-1:0] hold_r;
 
     // address decode
     assign addr  = TILE_ADDR_W'(i_addr);
@@ -157,21 +125,17 @@ module psb_ram_sp #(
       end
     end
 
-    // The macro output is only defined in the cycle after a read, while the
-    // flop model holds its last read word. We keep a copy of that word so
-    // owners see the same thing in both builds.
-    always_ff @(posedge i_clk) begin
-      read_r <= read;
-      if (read) begin
-        row_r <= row;
-      end
-      if (read_r) begin
-        hold_r <= fresh;
-      end
-    end
-
-    assign fresh   = line[row_r][WIDTH-1:0];
-    assign o_rdata = read_r ? fresh : hold_r;
+    psb_ram_hold #(
+        .WIDTH (WIDTH),
+        .LINE_W(LINE_W),
+        .ROWS  (ROWS)
+    ) u_hold (
+        .i_clk  (i_clk),
+        .i_read (read),
+        .i_row  (row),
+        .i_lines(line),
+        .o_rdata(o_rdata)
+    );
 `endif
   end
 

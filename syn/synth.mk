@@ -30,7 +30,8 @@ synth-models: $(TOP_DV)
 	@mkdir -p $(SYNTH_SIM_BUILD)
 	verilator --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
 		--timescale 1ns/1ps --top-module tb_psb_wcq -GENTRIES=8192 --Mdir $(SYNTH_SIM_BUILD)/wcq \
-		$(SYNTH_SIM_MODELS) $(RTL)/psb_pkg.sv $(RTL)/psb_ram_sp.sv $(RTL)/psb_fifo.sv \
+		$(SYNTH_SIM_MODELS) $(RTL)/psb_pkg.sv $(RTL)/psb_ram_pkg.sv $(RTL)/psb_ram_hold.sv \
+		$(RTL)/psb_ram_sp.sv $(RTL)/psb_fifo.sv \
 		$(sort $(wildcard $(RTL)/psb_wcq*.sv)) dv/wcq/tb_psb_wcq.sv > $(SYNTH_SIM_BUILD)/wcq.build.log 2>&1
 	$(SYNTH_SIM_BUILD)/wcq/Vtb_psb_wcq +verilator+rand+reset+2 +verilator+seed+1 +verilator+quiet \
 		+seed=1 +random_cycles=100000 | tee $(SYNTH_SIM_BUILD)/wcq.log | grep -v '^- '
