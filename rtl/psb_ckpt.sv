@@ -35,6 +35,7 @@ module psb_ckpt
     output logic       o_seal_failed,
     output logic       o_incomplete,
     input  logic       i_drain,
+    input  logic       i_freeze_wait,
     output logic       o_ent_done_valid,
     output logic [2:0] o_ent_done_count,
 
@@ -510,10 +511,12 @@ module psb_ckpt
     if (record_valid && !record_placed && record_type == PT_JOURNAL) trunc_nxt = 1'b1;
   end
 
+  // A freeze that the sequencer no longer waits for was aborted by a power
+  // return, so its truncation is not an event of any dump.
   always_comb begin
     o_events = '0;
     o_events[EV_POOL_EXHAUSTED] = exhausted_event;
-    o_events[EV_JOURNAL_TRUNC] = trunc_event_r;
+    o_events[EV_JOURNAL_TRUNC] = trunc_event_r && (i_freeze_wait || !started_r);
     o_events[EV_PAGE_UNPLACED] = unplaced_event_r;
   end
 
@@ -619,7 +622,7 @@ module psb_ckpt
     if (cmd_take) begin
       cmd_r <= i_cmd;
     end
-    if (!kept_valid_r) begin
+    if (commit_go && !kept_valid_r) begin
       kept_r <= live;
     end
   end
@@ -664,6 +667,16 @@ module psb_ckpt
   a_freeze_before_drain :
   assert property (p_freeze_before_drain)
   else $error("psb_ckpt freeze while seq is in DRAIN");
+
+  // A freeze after an abort keeps the results of the dump before both.
+  property p_kept_once;
+    @(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |=> $stable(
+        kept_r
+    );
+  endproperty
+  a_kept_once :
+  assert property (p_kept_once)
+  else $error("psb_ckpt kept results changed while shown");
 
   property p_command_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) cmd_pending_r && cmd_done && cmd_r != CK_START &&
