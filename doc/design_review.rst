@@ -394,5 +394,5 @@ Registers after an abort
        is free. For the write the order is free and the write is accepted.
      - top ``freeze_refusal`` and ``freeze_journal_cut`` (returns one cycle
        apart across the freeze), ``chain_write_fault`` (the write's setup
-       cycle from 12 cycles after the fault to one cycle before it)
+       cycle from 14 cycles after the fault to one cycle before it)
      - open
