@@ -179,13 +179,13 @@ with its reason.
 Results
 -------
 
-The last full run was the ``make mutants`` of a clean-clone run of
-``.ci/run`` on the RTL of this commit (four jobs, with a power-cut run
-sharing the machine). The builds and the runs with no row selected took
-708 s, and the row runs 1,365 s together (273 s the longest). All 27 rows
-that run were killed, m03 is equivalent and m28 and m33 are waived. An
-earlier run, before ``top-large_read_turns`` existed, killed the same rows
-except m12, which survived ``top-dram_error``.
+The last full run was a ``make mutants`` on the RTL of this commit with
+``MUTANT_JOBS=3`` and ``TOP_BUILDS_AT_ONCE=1``, on a shared host. The builds
+and the runs with no row selected took 679 s, and the row runs 189 s
+together (37 s the longest), 1,299 CPU seconds in all. All 27 rows that run
+were killed, m03 is equivalent and m28 and m33 are waived. An earlier run,
+before ``top-large_read_turns`` existed, killed the same rows except m12,
+which survived ``top-dram_error``.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -254,18 +254,24 @@ m10   top-regs_cases       an APB access to the pool window (0x4000) never
 m11   top-regs_cases       ``a_status_known`` in ``psb_fq_read``
 m13   top-regs_cases       ``a_geometry_legal`` in ``psb_regs_cfg``
 m14   top-regs_cases       ``a_scan_answer_expected`` in ``psb_regs``
+m15   top-dram_error       ``a_dram_error_burst`` in ``psb_regs``
+m16   top-dram_error       ``a_status_not_owed`` in ``psb_fq_place``
 m18   top-regs_cases       ``a_dram_error_burst`` in ``psb_regs``
 m19   top-regs_cases       ``a_quiet_in_reset`` in ``psb_resume_table``
 m22   top-flush_at_fence   ``a_no_stray_response`` in ``psb_fence``
 m25   top-regs_cases       ``a_skid_only_when_full`` in ``psb_bchenc``
 m26   top-regs_cases       the RELEASE command stays busy
 m29   top-regs_cases       ``a_irq_bits_sourced`` in ``psb_regs_event``
+m31   top-dram_error       a data page differs from the model's
+m32   top-regs_cases       ``STATUS`` never shows the power good
 ===== ==================== ===================================================
 
 Rows m02, m09, m21 and m30 stall the resume (the scan, a channel's read
-queue and the decoder's syndrome input), and their tests run to the cycle
-watchdog, about 80 s each. Row m08 rounds the journal end down instead of
-up. ``top-all_classes`` ends its journal at 0x1A00, which is not a whole
+queue and the decoder's syndrome input), and their tests run to the
+2,000,000-cycle watchdog, which makes them the slowest rows. Rows m20 and
+m24 stall the seal and the page dispatch, and ``top-dram_error`` stops when
+the dump's interrupt has not come after 400,000 cycles. Row m08 rounds the
+journal end down instead of up. ``top-all_classes`` ends its journal at 0x1A00, which is not a whole
 KiB, and its payload check against the model fails.
 
 Row m23 ignores a power fault during a resume. It passed
