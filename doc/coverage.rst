@@ -90,7 +90,8 @@ excluded. They stay in the figures as uncovered code.
 Result
 ------
 
-The ``make coverage`` run of the clean-clone CI check on the RTL of this commit:
+The ``make coverage`` run that followed ``make test`` in the CI stages on the
+RTL of this commit:
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
@@ -100,10 +101,9 @@ Branches     at least 90%   97.9%    1,280 of 1,308
 Cover props  listed only    2 of 2   hit 194 and 5,481 times
 ============ ============== ======== ===========
 
-Every one of the 45 test targets passed. These figures were measured with
-the earlier flow, which built separate coverage testbenches and ran every
-test a second time on them, with the same tests, seeds and instrumentation
-as the test builds now carry.
+Every one of the 45 test targets passed, and ``make coverage`` merged their
+47 files in 2 s. The earlier flow, which built separate coverage testbenches
+and ran every test a second time on them, gave the same figures.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
