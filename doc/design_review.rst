@@ -395,4 +395,4 @@ Registers after an abort
      - top ``freeze_refusal`` and ``freeze_journal_cut`` (returns one cycle
        apart across the freeze), ``chain_write_fault`` (the write's setup
        cycle from 14 cycles after the fault to one cycle before it)
-     - open
+     - passes
