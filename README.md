@@ -139,7 +139,6 @@ uses as it is.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
-| `top-range_checks` fails (listed in `KNOWN_FAIL`) | the registers still accept values that the specification's configuration table refuses: `IIR_SHIFT` above 11, a zero phase budget or `GENERATION`, base addresses with bits 9:0 set, a `JOURNAL_SIZE` of zero or not above both journal pointers, journal pointers at or above `JOURNAL_SIZE`, and a `SCAN_COUNT` of 257 (which reads back as 256) |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
 | Review cases without a test | cases 30 (lane 0 wins the first tie after reset), 31 (R beats after a reset are dropped) and 35 (a return in the freeze cycle against a room refusal or a journal cut, a chain-ending write against a fault in IDLE) of `doc/design_review.rst` are in the specification but no test provokes them yet |
