@@ -110,7 +110,7 @@ fixed seeds that target uses.
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model | SHED and QUIESCE time out 301 and 401 cycles into budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,373 of 98,747 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,493 of 26,986 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, and the seal marks the journal truncated; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
-| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN (57,903 of 115,807 cycles), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
+| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN (57,903 of 115,807 cycles), both lanes with reads outstanding at the time-out, measured on the RTL before the register range checks and not run again since | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in, and budgets two cycles short time out while two cycles long do not; a DRAIN budget one cycle short of the 8,633-cycle DRAIN logs its time-out with JOURNAL and skips nothing; a return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | 61 full reads in 210,992 cycles against at least 256,688 for one decoder, two reads open at once | `top-large_resume` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
