@@ -834,17 +834,20 @@ Otherwise the copy is counted as a conflicting duplicate and never used.
 Later copies of a page already found are ignored. The candidate is good when
 every page below N is found or flagged not placed.
 
-The walk does not wait for a full read. Each page it wants takes one of
-eight fetch slots, from the trailer verdict that made it wanted until the
-verdict of its own full read, and the walk goes on reading trailers, so the
-verdicts of full reads can come back out of scan order. The walk waits only
-when all eight slots are held, or when it reaches a copy of a page whose
-earlier copy still holds a slot. It then waits for that verdict and looks
-the page up again. The copy recorded is therefore always the first one in
-scan order that passes, and the counters are the same as for pages read one
-at a time. Pass 2 ends once the walk has passed the last entry and no slot
-is held. These waits are bounded by the eight slots and by the progress of
-the flash reads.
+The walk does not wait for a full read. Each page it wants takes the
+lowest-numbered free one of eight fetch slots (0 to 7), from the trailer
+verdict that made it wanted until the verdict of its own full read, and the
+walk goes on reading trailers, so the verdicts of full reads can come back out
+of scan order. A slot freed by a verdict can be taken again from the next
+cycle. Every slot is free after a reset, and every RESUME and every pass 2
+starts with all eight free, because neither a scan nor a pass 2 ends while a
+slot is held. The walk waits only when all eight slots are held, or when it
+reaches a copy of a page whose earlier copy still holds a slot. It then waits
+for that verdict and looks the page up again. The copy recorded is therefore
+always the first one in scan order that passes, and the counters are the same
+as for pages read one at a time. Pass 2 ends once the walk has passed the last
+entry and no slot is held. These waits are bounded by the eight slots and by
+the progress of the flash reads.
 
 If no seal copy passes, or a page is missing, resume falls back once to
 G - 1, when it has seal copies. If that fails too, the result is "no valid
@@ -885,9 +888,18 @@ that of the last scan list entry whose block the walk has started, and this
 condition lapses while the walk waits (for a slot, or for the verdict of an
 earlier copy) and once the walk has passed the last entry. It keeps the
 walk's next trailer read from queueing behind a whole page while the walk
-moves on. The page goes to the lowest-numbered free decoder. When several
-pages qualify, which one goes first is free. The read is offered on that
-decoder's port from the next cycle until fq takes it.
+moves on. When several pages qualify, the one in the lowest-numbered slot is
+picked. The page goes to the lowest-numbered free decoder. The read is
+offered on that decoder's port from the next cycle until fq takes it.
+
+For example, the first pages that pass 2 wants fill slots 0, 1, 2 and so on in
+scan order, until a verdict frees a slot. Say the first two are two pages of
+one block, so of one channel. Both are held back while their channel is the
+walk's channel. When the walk starts the block of an entry on another channel,
+both qualify in the same cycle. The page in slot 0, the earlier one in scan
+order, is picked and its full read is commanded first. The page in slot 1 then
+waits, because its channel has a page read open, and its full read follows on
+that channel once fq has taken the status of the first.
 
 A page read is *open* from its pick until fq has taken its status, which fq
 reports to resume. Its verdict comes later, once the decoder has finished
