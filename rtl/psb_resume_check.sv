@@ -78,6 +78,7 @@ module psb_resume_check
   localparam int WORD_W = $clog2(PAYLOAD_BEATS);
   localparam int OUTSTANDING_W = 6;
   localparam int READS = 4;
+  localparam int KINDS = 2;
   localparam int TRAILER_COUNT_W = 2;
   localparam int TRAILER_WORD_W = 4;
   localparam int ERASED_ZEROS = 16;
@@ -127,6 +128,7 @@ module psb_resume_check
   logic seal_r;
   logic [TRAILER_COUNT_W-1:0] trailers_r;
   logic [TRAILER_COUNT_W-1:0] trailers_nxt;
+  logic kind_valid;
   logic cw_trailer;
   read_t s1_read_r;
   // a read's length is not needed past its last beat
@@ -226,15 +228,35 @@ module psb_resume_check
   );
 
   assign seal_r = head.seal;
-  assign cw_trailer = i_kind_trailer;
+
+  // Codeword kinds, taken into a queue of our own. Its ready comes from the
+  // fill level alone, so neither fq's kind valid nor the decoder's message
+  // valid reaches a ready of either unit in the same cycle. A kind enters
+  // the decoder with the first beat of its codeword, far ahead of the
+  // message, so two entries keep up with back-to-back codewords.
+  psb_fifo #(
+      .WIDTH(1),
+      .DEPTH(KINDS)
+  ) u_kinds (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_kind_valid),
+      .o_push_ready(o_kind_ready),
+      .i_push_data (i_kind_trailer),
+      .o_pop_valid (kind_valid),
+      .i_pop_ready (take_last),
+      .o_pop_data  (cw_trailer),
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Beats stop while a verdict waits to be taken. A read is at least 16
   // beats long, so the next verdict never catches up with a held one.
   assign held = o_res_valid && !i_res_ready;
-  assign o_msg_ready = i_rst_n && i_kind_valid && !held;
+  assign o_msg_ready = i_rst_n && kind_valid && !held;
   assign take = i_msg_valid && o_msg_ready;
   assign take_last = take && i_msg_last;
-  assign o_kind_ready = take_last;
   assign take_final_full = take_last && !cw_trailer && (codeword_r == 5'(CHUNKS));
   assign take_final = take_final_full || (take_last && cw_trailer);
 
@@ -513,8 +535,8 @@ module psb_resume_check
   else $error("psb_resume_check more codewords received than issued");
 
   property p_beats_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> i_kind_valid &&
-        (i_kind_trailer ? trailers_r != '0 : full_active);
+    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> kind_valid &&
+        (cw_trailer ? trailers_r != '0 : full_active);
   endproperty
   a_beats_expected :
   assert property (p_beats_expected)
