@@ -303,10 +303,18 @@ loop's condition there. In ``run --ids m34`` the copy with no row selected
 built and passed ``top-resume_damage`` in 476 s, and the test passed with
 m34 selected too. The fault only changes which of several waiting pages or
 free slots is taken first when slot 0 is one of them. The pick still falls
-back to slot 0 when it is the only one, so no page is lost, and the
-specification leaves the order free, so a test written from it cannot tell
-the two apart. No waiver is left and no equivalence check was run, so the
-row stays open.
+back to slot 0 when it is the only one, so no page is lost.
+
+The specification now gives the order: a wanted page takes the lowest-numbered
+free slot, and of several pages that qualify the one in the lowest-numbered
+slot is picked first. The row is to run against a test written from that rule,
+which will be named in the table once it is added. Until then the table keeps
+``top-resume_damage`` and its result. Note that the fault puts slot 0 last in
+the same order for both choices, the slot a page takes and the page that is
+picked. The mutant therefore holds in slot s + 1 (slot 0 for s = 7) what the
+design holds in slot s, and the slot numbers are seen at no port, so we expect
+it to pass such a test as well. That argument is not a proof. No equivalence
+check was run and no waiver is left, so the row stays open.
 
 Continuous integration
 ----------------------
