@@ -20,7 +20,6 @@ localparam bit [31:0] STATUS_HEALTH_BUSY = 32'h100;
 
 health_cfg_t health_cfg;
 vs_sample_t vs_seen[$];
-logic health_busy;
 logic cap_load_d;
 logic health_busy_d;
 logic irq_d;
@@ -29,10 +28,6 @@ longint unsigned load_last;
 longint unsigned load_starts;
 longint unsigned busy_last;
 longint unsigned irq_rise;
-mode_e top_mode;
-
-assign health_busy = u_dut.u_top.health_busy;
-assign top_mode = u_dut.u_top.mode;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -58,6 +53,7 @@ a_cap_load_reset :
 assert property (@(posedge clk) !rst_n |-> !cap_load)
 else tb_fail("o_cap_load high during reset");
 
+`ifndef PSB_NETLIST
 a_cap_load_fault :
 assert property (@(posedge clk) disable iff (!rst_n) pwr_fault |-> !cap_load && !health_busy)
 else tb_fail("o_cap_load or HEALTH_BUSY high in the cycle of the fault pulse");
@@ -70,6 +66,7 @@ else tb_fail("o_cap_load high after the mode left IDLE and ARMED");
 a_cap_load_busy :
 assert property (@(posedge clk) disable iff (!rst_n) cap_load |-> health_busy)
 else tb_fail("o_cap_load high without HEALTH_BUSY");
+`endif
 
 // Health steps
 

@@ -579,8 +579,8 @@ task automatic test_repeat_cases();
   wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 2000);
   wait_mode(MODE_SEAL, 400000);
   fault_qualified();
-  if (u_dut.u_top.mode != MODE_SEAL)
-    tb_error($sformatf("case 23: the fault qualified in mode %0d, not SEAL", u_dut.u_top.mode));
+  if (top_mode != MODE_SEAL)
+    tb_error($sformatf("case 23: the fault qualified in mode %0d, not SEAL", top_mode));
   wait_sealed(600000, 0, "case 23 G");
   first = psb_model::predict_dump(cfg, entries, dram_errors);
   tb_check::check_dump(first);
@@ -618,10 +618,10 @@ task automatic test_repeat_cases();
     while (!irq) begin
       @(posedge clk);
       if (cycle - start > 600000) tb_fail("case 23 RESUME: G + 1 never sealed");
-      if (u_dut.u_top.mode != MODE_IDLE && u_dut.u_top.mode != MODE_RESUME) held = 1;
+      if (top_mode != MODE_IDLE && top_mode != MODE_RESUME) held = 1;
       if (held && fl_ready) begin
         tb_error($sformatf("case 23 RESUME: flush ready high in mode %0d of the repeat dump",
-                           u_dut.u_top.mode));
+                           top_mode));
         break;
       end
     end
@@ -824,7 +824,7 @@ task automatic repeat_cut_run(repeat_cut_e where, bit [31:0] generation);
     // SEAL issues the seal only once every page issued before it has
     // completed, so no program is outstanding between the two
     if (where == CUT_BEFORE_SEAL) begin
-      reached = u_dut.u_top.mode == MODE_SEAL && programs_outstanding == 0;
+      reached = top_mode == MODE_SEAL && programs_outstanding == 0;
       continue;
     end
     foreach (progs[index]) begin

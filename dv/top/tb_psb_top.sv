@@ -319,9 +319,19 @@ module tb_psb_top;
       .i_pslverr(pslverr)
   );
 
-  // Qualified fault, the one internal signal the tests watch
-  logic pwr_fault;
+  // Internal probes. The synthesized netlist keeps the fault net under its
+  // RTL name, because it joins units that stay separate modules, but it has
+  // no mode or HEALTH_BUSY net, so a netlist build (PSB_NETLIST) leaves those
+  // two probes and the checks on them out.
+  logic  pwr_fault;
+  logic  health_busy;
+  mode_e top_mode;
+
   assign pwr_fault = u_dut.u_top.pwr_fault;
+`ifndef PSB_NETLIST
+  assign health_busy = u_dut.u_top.health_busy;
+  assign top_mode = u_dut.u_top.mode;
+`endif
 
   longint unsigned fault_count;
   always @(posedge clk) begin
@@ -650,6 +660,11 @@ module tb_psb_top;
       "repeat_idle_return"
   };
 
+`ifdef PSB_NETLIST
+  // tests that read neither the mode nor the HEALTH_BUSY probe
+  string netlist_tests[] = '{"large_dump"};
+`endif
+
   function automatic void finish_test();
     if (errors == 0) $display("%s: PASS", test_name);
     else begin
@@ -670,6 +685,11 @@ module tb_psb_top;
     known = 0;
     foreach (known_tests[index]) if (known_tests[index] == name) known = 1;
     if (!known) tb_fail($sformatf("unknown test %s", name));
+`ifdef PSB_NETLIST
+    known = 0;
+    foreach (netlist_tests[index]) if (netlist_tests[index] == name) known = 1;
+    if (!known) tb_fail($sformatf("test %s reads probes that the netlist does not have", name));
+`endif
   end
 
   `define PSB_TEST(NAME) \
