@@ -73,6 +73,8 @@ make coverage  # line and branch coverage of the RTL over the top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
+make netlist-test    # large_dump on the synthesized netlist in Verilator (outside CI)
+make netlist-xstart  # reset of the synthesized netlist from an all-X start in Icarus (outside CI)
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
@@ -89,6 +91,40 @@ smaller ones stay in flops. Lint, elab and simulation never see the macros.
 `make synth-models` runs the tiled wrappers against behavioural models of
 the macros (`syn/models`) in the wcq unit test at 8,192 entries and in
 `large_dump`.
+
+`make netlist-test` and `make netlist-xstart` simulate the netlist that
+`make synth` writes, and run the synthesis first when it is missing or older
+than the RTL. `NETLIST=<file>` points them at another netlist of
+`psb_top_large`. Both read the platform's ASAP7 cell models and the macro
+models of `syn/models`.
+
+`netlist-test` builds `tb_psb_top` with `-DPSB_LARGE -DPSB_NETLIST` in
+Verilator and runs `large_dump` against the reference model. The netlist
+keeps `u_top.pwr_fault`, which the fence check and the host model read, but
+it has no net for the mode or `HEALTH_BUSY`. With `PSB_NETLIST` the
+testbench leaves those two probes and the three health assertions on them
+out, and refuses every test that reads them, so only `large_dump` runs. The
+RTL build reads the same signals as before. Verilator gets a two-state model
+of the one flop cell in the netlist (`dv/gate/asap7_dffhqx4.v`), because
+the platform's UDP model of it triples the generated C++.
+
+`netlist-xstart` runs `dv/gate/tb_psb_xstart.sv` in Icarus. Every flop (the
+platform's UDP model) and every macro output starts at X, and nothing is
+forced or initialized. The specification sets no minimum reset length, so
+`i_rst_n` is held low over a single rising edge. For the next 500 cycles,
+with power good and every other input idle, the bench checks at each
+falling edge that these outputs are known and at the levels of the
+specification's clock and reset section:
+
+| Output | Level |
+|---|---|
+| every valid, `o_shed_req`, `o_quiesce_req`, `o_cap_load`, `o_irq` | low |
+| `o_adm_ready`, `o_cmp_ready`, `o_abn_ready`, `o_fl_ready` | low, the entry sweep is still running |
+| `o_axi_rready` | high |
+| `o_pready`, `o_pslverr`, `o_prdata` | low, no transfer |
+| `o_fc_sts_ready`, `o_fr_tready` | known, the specification leaves the level open |
+
+A failure names the output and the first cycles in which it was wrong.
 
 ## Measured results
 
@@ -119,6 +155,7 @@ fixed seeds that target uses.
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +466.1 ps, from `i_paddr[0]` to `u_regs.u_log` `dropped_r[9]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
+| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile about 5 minutes at 4.3 GB, run 84 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.0% (3,907 of 3,947), branches 97.9% (1,280 of 1,308), both SVA cover properties hit, 47 runs of 45 test targets all passing | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run | `mutants` |
 
