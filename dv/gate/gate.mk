@@ -20,7 +20,7 @@ GATE_MACROS := $(sort $(wildcard syn/models/*.sv))
 # This file is read before dv/top/top.mk, so the testbench lists are
 # expanded in the recipes and the build depends on the folders.
 GATE_TOP_DEPS := $(wildcard dv/top/* dv/model/* $(RTL)/psb_pkg.sv $(RTL)/psb_gf_pkg.sv \
-	$(RTL)/psb_crc_pkg.sv) $(GATE_MACROS) dv/gate/asap7_dffhqx4.v dv/gate/gate.mk
+	$(RTL)/psb_crc_pkg.sv) $(GATE_MACROS) dv/gate/asap7_dffhqx4.v dv/gate/netlist.vlt dv/gate/gate.mk
 GATE_VERILATOR = $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model
 
@@ -35,9 +35,9 @@ $(GATE_BUILD)/top/Vtb_psb_top: $(NETLIST) $(GATE_TOP_DEPS)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	($(GATE_VERILATOR) --top-module tb_psb_top -DPSB_LARGE -DPSB_NETLIST --Mdir $(@D) \
-		$(TOP_PKGS) $(GATE_MACROS) $(GATE_CELLS_2STATE) $(NETLIST) $(TOP_DV) && \
+		dv/gate/netlist.vlt $(TOP_PKGS) $(GATE_MACROS) $(GATE_CELLS_2STATE) $(NETLIST) $(TOP_DV) && \
 		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
-		> $(GATE_BUILD)/top.build.log 2>&1 || (tail -n 40 $(GATE_BUILD)/top.build.log; exit 1); \
+		> $(GATE_BUILD)/top.build.log 2>&1 || { tail -n 40 $(GATE_BUILD)/top.build.log; exit 1; }; \
 	echo "netlist-test: build $$(( $$(date +%s) - start )) s"
 
 netlist-test: $(GATE_BUILD)/top/Vtb_psb_top
@@ -56,7 +56,7 @@ $(GATE_BUILD)/xstart.vvp: $(NETLIST) dv/gate/tb_psb_xstart.sv $(GATE_MACROS) $(R
 	@start=$$(date +%s); \
 	$(IVERILOG) -g2012 -DPSB_LARGE -s tb_psb_xstart -o $@ $(RTL)/psb_pkg.sv $(GATE_MACROS) \
 		$(GATE_CELLS) $(NETLIST) dv/gate/tb_psb_xstart.sv > $(GATE_BUILD)/xstart.build.log 2>&1 \
-		|| (tail -n 40 $(GATE_BUILD)/xstart.build.log; exit 1); \
+		|| { tail -n 40 $(GATE_BUILD)/xstart.build.log; exit 1; }; \
 	echo "netlist-xstart: build $$(( $$(date +%s) - start )) s"
 
 netlist-xstart: $(GATE_BUILD)/xstart.vvp
