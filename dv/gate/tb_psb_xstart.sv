@@ -1,4 +1,4 @@
-// Netlist reset check: every flop and macro output starts unknown
+// Reset of the synthesized netlist from an all-X start
 `timescale 1ns / 1ps
 
 `ifdef PSB_LARGE
