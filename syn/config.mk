@@ -4,7 +4,16 @@ SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 export PLATFORM    = asap7
+
+# `make pnr` names one block in PNR_UNIT and takes its settings from the
+# table in syn/blocks.mk. Without it, this is the whole large build.
+include $(SYN_DIR)/blocks.mk
+ifneq ($(PNR_UNIT),)
+export DESIGN_NAME        = $(PNR_UNIT)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
+else
 export DESIGN_NAME ?= psb_top_large
+endif
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # sources, in the order of the large build's file list and the common list
@@ -20,8 +29,13 @@ export VERILOG_DEFINES    = -D PSB_FAKERAM
 export SYNTH_SLANG_ARGS   = --max-constexpr-steps 10000000
 
 # Each unit above the platform's keep size is mapped in its own ABC run. The
-# whole flat design in one run took more than twice as long.
+# whole flat design in one run took more than twice as long. A layout block is
+# small enough to map flat.
+ifneq ($(PNR_UNIT),)
+export SYNTH_HIERARCHICAL = 0
+else
 export SYNTH_HIERARCHICAL = 1
+endif
 
 # The wrappers' arrays go to these macros. They are blackboxed in synthesis,
 # and the models in syn/models stand in for them in `make synth-models`.
@@ -30,17 +44,42 @@ FAKERAMS = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram_512x8 \
 export ADDITIONAL_LEFS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+WC_BLOCK_LIBS =
+BC_BLOCK_LIBS =
+
+# A block that contains other laid-out blocks takes them as macros, from the
+# abstracts that their own runs wrote into the same work folder. Synthesis
+# blackboxes every module that one of ADDITIONAL_LIBS names.
+ifneq ($(PNR_MACROS_$(PNR_UNIT)),)
+PNR_RESULTS = $(WORK_HOME)/results/$(PLATFORM)
+export ADDITIONAL_LEFS += $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block).lef)
+export ADDITIONAL_GDS  += $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/6_final.gds)
+WC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_WC.lib)
+BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_BC.lib)
+export ADDITIONAL_LIBS += $(WC_BLOCK_LIBS)
+endif
 
 # slow and fast corners
 export CORNER        = WC
 export CORNERS       = WC BC
 export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(filter-out $(WC_BLOCK_LIBS),$(ADDITIONAL_LIBS)) $(BC_BLOCK_LIBS)
 
 # Adders go through the generic Kogge-Stone carry map and not the
 # platform's full-adder cells.
 export ADDER_MAP_FILE :=
 
-# floorplan
-export CORE_UTILIZATION = 40
+# floorplan, from the block's row of syn/blocks.mk where it has one
 export MACRO_PLACE_HALO = 2 2
+ifneq ($(PNR_DIE_$(PNR_UNIT)),)
+export DIE_AREA  = $(PNR_DIE_$(PNR_UNIT))
+export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
+else
+export CORE_UTILIZATION = $(or $(PNR_UTIL_$(PNR_UNIT)),40)
+endif
+ifneq ($(PNR_UNIT),)
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/pnr_report.tcl)
+endif
+ifneq ($(PNR_DENSITY_$(PNR_UNIT)),)
+export PLACE_DENSITY = $(PNR_DENSITY_$(PNR_UNIT))
+endif

@@ -1,0 +1,50 @@
+# Sign-off figures of a routed block, run by the flow after its final report
+
+set rpt [open $::env(REPORTS_DIR)/6_pnr_signoff.rpt w]
+
+# worst setup and hold path at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -scenes [sta::find_scene $corner] \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $rpt "$corner $check none"
+      continue
+    }
+    set path_end [lindex $ends 0]
+    puts $rpt "$corner $check slack [sta::format_time [$path_end slack] 1]"
+  }
+  report_checks -path_delay max -scenes [sta::find_scene $corner] -fields {fanout} -digits 1 \
+    > $::env(REPORTS_DIR)/6_pnr_setup_$corner.rpt
+  report_checks -path_delay min -scenes [sta::find_scene $corner] -fields {fanout} -digits 1 \
+    > $::env(REPORTS_DIR)/6_pnr_hold_$corner.rpt
+}
+
+# Signal nets with two or more pins and no wire are unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $rpt "unrouted nets $unrouted"
+
+# core area, standard cells and macros
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+puts $rpt [format "core area %.1f" [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]]
+set macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+puts $rpt "macros $macros"
+close $rpt
