@@ -1,13 +1,43 @@
-# Layout blocks of the large build, largest first
+# Layout blocks of the large build, in the order `make pnr` runs them
 #
-# PNR_PARAMS_<module>  parameters at the large build (Tcl list of name value)
+# PNR_PARAMS_<module>  parameters at the large build, as a Tcl list of name
+#                      and value. Where a block has none, its defaults are
+#                      the large build's and its parent passes the same.
 # PNR_UTIL_<module>    core utilization in percent, default 40
 # PNR_DENSITY_<module> global placement density, default the platform's
 # PNR_DIE_<module>, PNR_CORE_<module>  die and core area (x1 y1 x2 y2, µm)
 #                      in place of the utilization
-# PNR_MACROS_<module>  laid-out blocks placed as macros inside this one
+# PNR_MACROS_<module>  blocks laid out before this one and placed in it as
+#                      macros, from their abstracts
+#
+# A unit past about 50,000 cells does not fit one layout run in 24 GB, so
+# the decoder and the flash queue are laid out as their large submodules and
+# then as the rest of the unit with those submodules as macros. The two
+# decoders and the two encoder lanes are identical, so each is laid out once.
 
-PNR_BLOCKS = psb_fence
+PNR_BLOCKS = \
+	psb_bchdec_syn psb_bchenc \
+	psb_bchdec_chien psb_bchdec_bm psb_bchdec \
+	psb_fq_done psb_fq_die psb_fq_place psb_fq \
+	psb_resume psb_ckpt psb_regs psb_rdma \
+	psb_fence psb_pwrmon psb_seq psb_wcq
 
-# admission fence and tag tracker
-PNR_UTIL_psb_fence = 40
+# decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
+PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
+
+# flash queue, as completion and die tables, the rest of placement, and the
+# rest of the unit
+PNR_PARAMS_psb_fq_done  = CHANNELS 16 LANES 2
+PNR_PARAMS_psb_fq_die   = CHANNELS 16 DIES 4
+PNR_PARAMS_psb_fq_place = CHANNELS 16 DIES 4 LANES 2
+PNR_MACROS_psb_fq_place = psb_fq_done psb_fq_die
+PNR_PARAMS_psb_fq       = CHANNELS 16 DIES 4 LANES 2 DECODERS 2 MAX_PAGES 2304 ENTRIES 8192
+PNR_MACROS_psb_fq       = psb_fq_place
+
+# whole units
+PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304
+PNR_PARAMS_psb_ckpt   = ENTRIES 8192 MAX_PAGES 2304
+PNR_PARAMS_psb_regs   = CHANNELS 16 DIES 4 ENTRIES 8192 LANES 2 DECODERS 2
+PNR_PARAMS_psb_rdma   = LANES 2 AXI_DATA_W 256 ENTRIES 8192
+PNR_PARAMS_psb_seq    = ENTRIES 8192
+PNR_PARAMS_psb_wcq    = ENTRIES 8192

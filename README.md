@@ -73,12 +73,13 @@ make coverage  # line and branch coverage of the RTL over the top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
+make pnr       # ASAP7 layout of the large build, block by block (outside CI)
 ```
 
 CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
 `mutants`, the last with the mutation rows of every unit (`doc/mutants.rst`). The full-size dump (`measure-dump`), the power-cut trials
-(`power-cut`), `make model` and `make synth` run outside it because of their
-run time.
+(`power-cut`), `make model`, `make synth` and `make pnr` run outside it
+because of their run time.
 
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
@@ -129,12 +130,97 @@ leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
 uses as it is.
 
+## Layout
+
+`make pnr` lays out the large build on ASAP7 block by block with the stock
+OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc` as
+`make synth`. `make pnr UNIT=psb_fq_die` lays out one block, and `make pnr`
+lays out every block of `syn/blocks.mk` in the order listed there and then
+checks them all (`make pnr-check` runs the check alone). The flow works in
+`$(BUILD)/pnr`. Each block is synthesized alone at its large-build
+parameters (the flow's `VERILOG_TOP_PARAMS`), placed, routed and timed at
+the slow (WC) and fast (BC) corners at 320 MHz. The RAM wrappers keep the
+fakeram and fakeregfile macros of `make synth`.
+
+A unit laid out alone has ports that face other units, not the top's ports,
+so the SDC groups them differently. Every input except the clock, the reset
+and the power-good lines gets a maximum delay of 40% of the cycle and a
+minimum of 30 ps, and every output the same 40% with a minimum of -30 ps.
+That leaves a fifth of the cycle for the wire between two units. The reset
+keeps the top's budget and the power-good lines stay untimed.
+
+After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
+and hold slack at each corner, the count of unrouted signal nets, the core
+area and the macro count. `syn/pnr_check.py` reads that report, the
+synthesis statistics, the router's last violation count and the run times,
+prints one row per block, and fails on a missing report or line, an
+unrouted net, a router DRC violation, or negative setup or hold slack at
+either corner.
+
+One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
+past about 50,000 cells is laid out as its large submodules first and then
+as the rest of the unit, with those submodules placed in it as macros from
+their abstracts. Every block keeps its large-build sizes. The two decoders
+are identical, and so are the two encoder lanes, so one of each is laid out.
+
+| Block (`make pnr UNIT=...`) | Parameters | Cells | Macros | Contains |
+|---|---|---|---|---|
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 0 | odd syndromes of one decoder |
+| `psb_bchenc` | M = 14, T = 16 | 9,402 | 0 | one encoder lane with its parity network (`psb_bch_enc`, 4,288) and CRC |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 | 0 | Chien search with its 32 lanes |
+| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 | 0 | inversionless Berlekamp-Massey |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 plus its own logic | 3, plus the three blocks above | chunk buffer, output FIFO and control |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 0 | completion tracking of fq's placement |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 | 0 | die state of fq's placement |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 | 10, plus the two blocks above | the rest of fq's placement |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 | 4, plus `psb_fq_place` | pool, routing, reads |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 | 15 | whole unit |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 | 26 | whole unit |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 | 2 | whole unit |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 20 | whole unit |
+| `psb_fence` | none | 12,792 | 0 | whole unit |
+| `psb_pwrmon` | none | 8,847 | 0 | whole unit |
+| `psb_seq` | ENTRIES = 8192 | 6,242 | 0 | whole unit |
+| `psb_wcq` | ENTRIES = 8192 | 4,706 | 36 | whole unit |
+
+The cell and macro counts (macros included in the cells) come from the
+hierarchical statistics of one `make synth` run of the large build on the
+RTL of this README, which had 402,873 cells and 119 macros in all. That run
+flattens the decoder's own logic into `psb_top`, so it has no separate count
+for the rest of `psb_bchdec`. The top level's own logic (4,140 cells in that
+run) and the assembled top are not laid out.
+
+### Layout results
+
+Slacks are in picoseconds. Every figure comes from the block's own run of
+`make pnr UNIT=<block>` and its check.
+
+| Block | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `psb_bchdec_syn` | | | | | | | | | not laid out yet |
+| `psb_bchenc` | | | | | | | | | not laid out yet |
+| `psb_bchdec_chien` | | | | | | | | | not laid out yet |
+| `psb_bchdec_bm` | | | | | | | | | not laid out yet |
+| `psb_bchdec` | | | | | | | | | not laid out yet |
+| `psb_fq_done` | | | | | | | | | not laid out yet |
+| `psb_fq_die` | | | | | | | | | not laid out yet |
+| `psb_fq_place` | | | | | | | | | not laid out yet |
+| `psb_fq` | | | | | | | | | not laid out yet |
+| `psb_resume` | | | | | | | | | not laid out yet |
+| `psb_ckpt` | | | | | | | | | not laid out yet |
+| `psb_regs` | | | | | | | | | not laid out yet |
+| `psb_rdma` | | | | | | | | | not laid out yet |
+| `psb_fence` | | | | | | | | | not laid out yet |
+| `psb_pwrmon` | | | | | | | | | not laid out yet |
+| `psb_seq` | | | | | | | | | not laid out yet |
+| `psb_wcq` | | | | | | | | | not laid out yet |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
+| Layout | no block has been laid out yet (Layout results) |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
