@@ -8,13 +8,16 @@ export PLATFORM    = asap7
 # `make pnr` names one block in PNR_UNIT and takes its settings from the
 # table in syn/blocks.mk. Without it, this is the whole large build.
 include $(SYN_DIR)/blocks.mk
+# The project Makefile includes this file too and exports the whole build's
+# names, so a block sets its own unconditionally.
 ifneq ($(PNR_UNIT),)
 export DESIGN_NAME        = $(PNR_UNIT)
+export DESIGN_NICKNAME    = $(PNR_UNIT)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 else
 export DESIGN_NAME ?= psb_top_large
-endif
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+endif
 
 # sources, in the order of the large build's file list and the common list
 # it includes
