@@ -77,6 +77,7 @@ export MACRO_PLACE_HALO = 2 2
 ifneq ($(PNR_DIE_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
+export CORE_UTILIZATION =
 else
 export CORE_UTILIZATION = $(or $(PNR_UTIL_$(PNR_UNIT)),40)
 endif
