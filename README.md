@@ -75,6 +75,7 @@ make mutants   # every mutation row, each selected in turn in one mutant copy of
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 make netlist-test    # large_dump on the synthesized netlist in Verilator (outside CI)
 make netlist-xstart  # reset of the synthesized netlist from an all-X start in Icarus (outside CI)
+make pnr       # ASAP7 layout of the large build, block by block (outside CI)
 ```
 
 CI (`.ci/run`) runs the targets `lint`, `elab`, `test`, `coverage`,
@@ -84,7 +85,8 @@ share one), the last with the mutation rows of every unit
 (`CI_JOBS` overrides it), prints the wall time and the CPU time of each
 stage, and stops at the first stage that fails.
 The full-size dump (`measure-dump`), the power-cut trials (`power-cut`),
-`make model` and `make synth` run outside it because of their run time.
+`make model`, `make synth`, `make pnr` and the gate-level runs run outside
+it because of their run time.
 
 The two top-level testbenches are built once, with coverage
 instrumentation, and every top-level test of `make test` leaves its coverage
@@ -184,12 +186,97 @@ leave out the paths from `i_rst_n`, whose net has no buffer tree before
 placement. The fakeram timing models have one corner, which the slow corner
 uses as it is.
 
+## Layout
+
+`make pnr` lays out the large build on ASAP7 block by block with the stock
+OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc` as
+`make synth`. `make pnr UNIT=psb_fq_die` lays out one block, and `make pnr`
+lays out every block of `syn/blocks.mk` in the order listed there and then
+checks them all (`make pnr-check` runs the check alone). The flow works in
+`$(BUILD)/pnr`. Each block is synthesized alone at its large-build
+parameters (the flow's `VERILOG_TOP_PARAMS`), placed, routed and timed at
+the slow (WC) and fast (BC) corners at 320 MHz. The RAM wrappers keep the
+fakeram and fakeregfile macros of `make synth`.
+
+A unit laid out alone has ports that face other units, not the top's ports,
+so the SDC groups them differently. Every input except the clock, the reset
+and the power-good lines gets a maximum delay of 40% of the cycle and a
+minimum of 30 ps, and every output the same 40% with a minimum of -30 ps.
+That leaves a fifth of the cycle for the wire between two units. The reset
+keeps the top's budget and the power-good lines stay untimed.
+
+After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
+and hold slack at each corner, the count of unrouted signal nets, the core
+area and the macro count. `syn/pnr_check.py` reads that report, the
+synthesis statistics, the router's last violation count and the run times,
+prints one row per block, and fails on a missing report or line, an
+unrouted net, a router DRC violation, or negative setup or hold slack at
+either corner.
+
+One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
+past about 50,000 cells is laid out as its large submodules first and then
+as the rest of the unit, with those submodules placed in it as macros from
+their abstracts. Every block keeps its large-build sizes. The two decoders
+are identical, and so are the two encoder lanes, so one of each is laid out.
+
+| Block (`make pnr UNIT=...`) | Parameters | Cells | Macros | Contains |
+|---|---|---|---|---|
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 0 | odd syndromes of one decoder |
+| `psb_bchenc` | M = 14, T = 16 | 9,402 | 0 | one encoder lane with its parity network (`psb_bch_enc`, 4,288) and CRC |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 | 0 | Chien search with its 32 lanes |
+| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 | 0 | inversionless Berlekamp-Massey |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 plus its own logic | 3, plus the three blocks above | chunk buffer, output FIFO and control |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 0 | completion tracking of fq's placement |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 | 0 | die state of fq's placement |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 | 10, plus the two blocks above | the rest of fq's placement |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 | 4, plus `psb_fq_place` | pool, routing, reads |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 | 15 | whole unit |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 | 26 | whole unit |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 | 2 | whole unit |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 20 | whole unit |
+| `psb_fence` | none | 12,792 | 0 | whole unit |
+| `psb_pwrmon` | none | 8,847 | 0 | whole unit |
+| `psb_seq` | ENTRIES = 8192 | 6,242 | 0 | whole unit |
+| `psb_wcq` | ENTRIES = 8192 | 4,706 | 36 | whole unit |
+
+The cell and macro counts (macros included in the cells) come from the
+hierarchical statistics of one `make synth` run of the large build on the
+RTL of this README, which had 402,873 cells and 119 macros in all. That run
+flattens the decoder's own logic into `psb_top`, so it has no separate count
+for the rest of `psb_bchdec`. The top level's own logic (4,140 cells in that
+run) and the assembled top are not laid out.
+
+### Layout results
+
+Slacks are in picoseconds. Every figure comes from the block's own run of
+`make pnr UNIT=<block>` and its check.
+
+| Block | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `psb_bchdec_syn` | | | | | | | | | not laid out yet |
+| `psb_bchenc` | | | | | | | | | not laid out yet |
+| `psb_bchdec_chien` | | | | | | | | | not laid out yet |
+| `psb_bchdec_bm` | | | | | | | | | not laid out yet |
+| `psb_bchdec` | | | | | | | | | not laid out yet |
+| `psb_fq_done` | | | | | | | | | not laid out yet |
+| `psb_fq_die` | | | | | | | | | not laid out yet |
+| `psb_fq_place` | | | | | | | | | not laid out yet |
+| `psb_fq` | | | | | | | | | not laid out yet |
+| `psb_resume` | | | | | | | | | not laid out yet |
+| `psb_ckpt` | | | | | | | | | not laid out yet |
+| `psb_regs` | | | | | | | | | not laid out yet |
+| `psb_rdma` | | | | | | | | | not laid out yet |
+| `psb_fence` | | | | | | | | | not laid out yet |
+| `psb_pwrmon` | | | | | | | | | not laid out yet |
+| `psb_seq` | | | | | | | | | not laid out yet |
+| `psb_wcq` | | | | | | | | | not laid out yet |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
+| Layout | no block has been laid out yet (Layout results) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | Mutant m34 survives | drawn in place of m09, whose line went with the pass 2 read rework. It survived `top-resume_damage` in a run of that row alone. It only changes which waiting page goes first. The specification now gives that order, but the fault renumbers the fetch slots, which no port shows, so it is expected to pass a test of the order as well. No waiver is left and no equivalence check was run (`doc/mutants.rst`) |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
