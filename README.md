@@ -283,3 +283,6 @@ Slacks are in picoseconds. Every figure comes from the block's own run of
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
 | `netlist-test` has not passed | the Verilator build of the whole netlist with the testbench has not been run to the end (see the measured results), so the synthesized netlist has not run a top-level test. Keeping the units out of Verilator's inlining (`dv/gate/netlist.vlt`) shortened that pass on a three-unit part of the netlist, but is untried on the whole of it |
+| Late DRAM beats after a reset on a reused ARID | beats of a read issued before a reset are dropped while no read is outstanding on their RID, but the block can issue a new read on the same ARID before the old beats have all arrived, and it would take them as the new read's data. The specification does not yet require the interconnect to be drained or reset with the block. The DRAM model reports such a read, and no test reaches it |
+| Generation wrap in repeat dumps | a repeat dump takes the previous generation plus one without a check, so with `GENERATION` near 0xFFFFFFFF a chain can wrap and break resume's rule that link generations increase. The specification has no rule for it yet |
+| Phase budget corners the specification leaves open | the cycle from which a budget counts (the design times out B + 1 cycles after the phase starts), whether a time-out is logged when the last acknowledgment or the end of DRAIN comes in the expiry cycle, whether an expired JOURNAL budget logs `JOURNAL_TRUNC`, and the `JOURNAL_TIMEOUT` argument when a journal page is issued in the expiry cycle. The budget tests accept either outcome there and print which one they saw |
