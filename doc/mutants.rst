@@ -181,7 +181,8 @@ sharing the machine). The builds and the runs with no row selected took
 that run were killed, m03 is equivalent and m28 and m33 are waived. An
 earlier run, before ``top-large_read_turns`` existed, killed the same rows
 except m12, which survived ``top-dram_error``. Both runs came before m09
-left the table. m34 was run alone afterwards and survived.
+left the table. m34 was run alone afterwards and survived, and was then
+proved equivalent (below).
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -232,7 +233,7 @@ m30   resume  psb_resume_scan.sv       388   control  top-resume_damage    kille
 m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-fence_latency    killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
-m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    survived
+m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    equivalent (sby)
 ===== ======= ======================== ===== ======== ==================== ===================
 
 Row m16 keeps the status hold register set after its release, and
@@ -270,6 +271,82 @@ parameter. To repeat the proof, copy ``rtl/`` into ``gold/`` and ``gate/``,
 apply the row to ``gate/psb_resume_scan.sv`` and run ``eqy -f
 dv/mutants/m03.eqy`` in that folder.
 
+Row m34 changes the head of the loop in ``psb_resume_fetch`` that picks the
+first waiting page and the first free slot, so that slot 0 is never the
+loop's pick. The runner placed only assignments and ``if`` heads behind its
+select and stopped on this loop head, so it now also places a loop's
+condition there. In ``run --ids m34`` the copy with no row selected built and
+passed ``top-resume_damage`` in 476 s, and the test passed with m34 selected
+too.
+
+The fault puts slot 0 last in the same order for both choices, the slot a
+wanted page takes and the page that is picked, so the pick order becomes 1,
+2, ..., 7, 0. The mutant therefore holds in slot s + 1 (slot 0 for s = 7)
+what the design holds in slot s. When no slot qualifies, both loops give 0,
+but then the value is not used. No port shows a slot number, so no test can
+tell the two apart, and we proved them equal instead.
+
+eqy pairs the gold and gate signals by name and proves the pairs equal, but
+no slot register of the mutant equals its namesake in the design, so the
+proof is a SymbiYosys miter (``dv/mutants/m34.sby``). ``m34_copies.py``
+writes the proof's own copies of ``psb_resume_fetch`` and ``psb_fifo``, with
+their registers brought out on extra output ports, and a third copy with the
+row applied and the module renamed ``psb_resume_fetch_m34``. The miter
+(``m34_miter.sv``) drives the design and the mutant from the same free
+inputs and asserts every output equal. It also asserts that the mutant's
+state is the design's state renumbered, where the slot registers are
+``valid_r``, ``issued_r``, ``streaming_r``, ``addr_r``, ``seq_r``, ``type_r``
+and ``crc_r``:
+
+==================================================================== ===================
+Design state                                                         Mutant state
+==================================================================== ===================
+slot s of each slot register                                         slot (s + 1) mod 8
+``open_slot_r`` of each decoder, each entry of ``g_lane[*].u_slots`` value plus 1, mod 8
+``open_r``, ``offer_r``, the FIFO pointers and counts                equal
+==================================================================== ===================
+
+No input is constrained, not even the reset. The first cycle is assumed to
+start from a related pair of states, with every register of the design free,
+including the slot contents, ``open_slot_r`` and the FIFO storage, which have
+no reset. The renumbering is one to one, so each start of either module has
+exactly one related start of the other, and the two give the same outputs
+for every input sequence, with or without a reset in the first cycle. The
+design's own assertions are left out (``SYNTHESIS`` is defined), because free
+inputs break the protocol they check.
+
+The proof runs in two ways on each build. The ``large`` and ``small`` tasks
+use k-induction (smtbmc with yices, depth 2), which is enough because the
+renumbering carries itself from one cycle to the next. The ``large_pdr`` and
+``small_pdr`` tasks drop the state assertion and leave ``abc pdr`` only the
+port check and the starting assumption, so it has to find an invariant of its
+own. All four passed, unbounded, in one ``make mutant-m34-proof`` (6 minutes
+in all, on a shared machine):
+
+============= ======== ================ ====== =========
+Task          Decoders Engine           Result Wall time
+============= ======== ================ ====== =========
+``large``     2        smtbmc yices     PASS   31 s
+``small``     1        smtbmc yices     PASS   23 s
+``large_pdr`` 2        abc pdr          PASS   194 s
+``small_pdr`` 1        abc pdr          PASS   122 s
+============= ======== ================ ====== =========
+
+Peak memory was about 110 MB. As a check of the miter, we took the fault back
+out of the mutant copy by hand and kept the renumbering. A 6-step BMC of that
+setup failed at step 1 on both the state and the port assertions, and pdr on
+the small build failed at step 1 on the port assertion, so the starting
+assumption leaves room for the checks to fail. To repeat the proof,
+run ``make mutant-m34-proof``, which writes the copies to
+``build/mutants/m34/copies`` and runs the four tasks with a limit of
+``M34_TIMEOUT`` (1,200 s) each. By hand, from the top of the repository:
+
+.. code-block:: sh
+
+   python3 dv/mutants/m34_copies.py build/mutants/m34/copies
+   RTL=$PWD/rtl M34_COPIES=$PWD/build/mutants/m34/copies \
+       sby -f -d build/mutants/m34/large dv/mutants/m34.sby large
+
 Waivers
 -------
 
@@ -294,27 +371,6 @@ use, behaves as if it read 0, so the count does not change. On the m33 build
 ``top-log_irq`` all passed, as on the clean build, and Verilator's lint run
 on ``psb_regs_log`` gives no warning for the select. No equivalence check
 was run on this row. No waivers are left.
-
-Row m34 survived. It changes the head of the loop in ``psb_resume_fetch``
-that picks the first waiting page and the first free slot, so that slot 0 is
-never the loop's pick. The runner placed only assignments and ``if`` heads
-behind its select and stopped on this loop head, so it now also places a
-loop's condition there. In ``run --ids m34`` the copy with no row selected
-built and passed ``top-resume_damage`` in 476 s, and the test passed with
-m34 selected too. The fault only changes which of several waiting pages or
-free slots is taken first when slot 0 is one of them. The pick still falls
-back to slot 0 when it is the only one, so no page is lost.
-
-The specification now gives the order: a wanted page takes the lowest-numbered
-free slot, and of several pages that qualify the one in the lowest-numbered
-slot is picked first. The row is to run against a test written from that rule,
-which will be named in the table once it is added. Until then the table keeps
-``top-resume_damage`` and its result. Note that the fault puts slot 0 last in
-the same order for both choices, the slot a page takes and the page that is
-picked. The mutant therefore holds in slot s + 1 (slot 0 for s = 7) what the
-design holds in slot s, and the slot numbers are seen at no port, so we expect
-it to pass such a test as well. That argument is not a proof. No equivalence
-check was run and no waiver is left, so the row stays open.
 
 Continuous integration
 ----------------------

@@ -72,6 +72,7 @@ make model     # Murphi models (outside CI)
 make coverage  # line and branch coverage of the RTL over the top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
+make mutant-m34-proof  # equivalence proof of mutation row m34 (outside CI)
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 ```
 
@@ -120,7 +121,7 @@ fixed seeds that target uses.
 | Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.0% (3,907 of 3,947), branches 97.9% (1,280 of 1,308), both SVA cover properties hit, 47 runs of 45 test targets all passing | `make coverage` |
-| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run before m09 left the table. m34, drawn in its place, survived a run of that row alone | `mutants` |
+| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run before m09 left the table. m34, drawn in its place, survived a run of that row alone and is proved equivalent on a SymbiYosys miter, by k-induction and by pdr, on both builds | `mutants`, `mutant-m34-proof` (outside CI) |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -138,7 +139,6 @@ uses as it is.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | `make pnr` is not on main yet. `make synth` runs outside CI |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
-| Mutant m34 survives | drawn in place of m09, whose line went with the pass 2 read rework. It survived `top-resume_damage` in a run of that row alone. It only changes which waiting page goes first. The specification now gives that order, but the fault renumbers the fetch slots, which no port shows, so it is expected to pass a test of the order as well. No waiver is left and no equivalence check was run (`doc/mutants.rst`) |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. Among the uncovered code, no top-level test lets the DRAIN or JOURNAL phase budget expire, so the journal cut (`CK_JOURNAL_CUT`) is never sent (`doc/coverage.rst`) |
