@@ -72,6 +72,7 @@ make model     # Murphi models (outside CI)
 make coverage  # line and branch coverage of the RTL over the top-level tests
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
+make mutant-m34-proof  # equivalence proof of mutation row m34 (outside CI)
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 make netlist-test    # large_dump on the synthesized netlist in Verilator (outside CI)
 make netlist-xstart  # reset of the synthesized netlist from an all-X start in Icarus (outside CI)
@@ -175,7 +176,7 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | not measured. A first build without `dv/gate/netlist.vlt` was still inside Verilator after 45 minutes at 3.9 GB and was stopped. The build with it has not been run | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile about 5 minutes at 4.3 GB, run 84 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.0% (3,907 of 3,947), branches 97.9% (1,280 of 1,308), both SVA cover properties hit, 47 runs of 45 test targets all passing | `make coverage` |
-| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, each row on the cheapest test found to kill it | `mutants` |
+| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run before m09 left the table. m34, drawn in its place, survived a run of that row alone and is proved equivalent on a SymbiYosys miter, by k-induction and by pdr, on both builds | `mutants`, `mutant-m34-proof` (outside CI) |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -278,7 +279,6 @@ Slacks are in picoseconds. Every figure comes from the block's own run of
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | no block has been laid out yet (Layout results) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
-| Mutant m34 survives | drawn in place of m09, whose line went with the pass 2 read rework. It survived `top-resume_damage` in a run of that row alone. It only changes which waiting page goes first. The specification now gives that order, but the fault renumbers the fetch slots, which no port shows, so it is expected to pass a test of the order as well. No waiver is left and no equivalence check was run (`doc/mutants.rst`) |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
