@@ -313,8 +313,10 @@ which will be named in the table once it is added. Until then the table keeps
 the same order for both choices, the slot a page takes and the page that is
 picked. The mutant therefore holds in slot s + 1 (slot 0 for s = 7) what the
 design holds in slot s, and the slot numbers are seen at no port, so we expect
-it to pass such a test as well. That argument is not a proof. No equivalence
-check was run and no waiver is left, so the row stays open.
+it to pass such a test as well. On a copy with the row applied (built by
+hand), ``top-large_resume`` and ``top-large_resume_copies`` passed, and every
+cycle count they print matched the design's. That is not a proof. No
+equivalence check was run and no waiver is left, so the row stays open.
 
 Continuous integration
 ----------------------
