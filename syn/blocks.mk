@@ -41,3 +41,7 @@ PNR_PARAMS_psb_regs   = CHANNELS 16 DIES 4 ENTRIES 8192 LANES 2 DECODERS 2
 PNR_PARAMS_psb_rdma   = LANES 2 AXI_DATA_W 256 ENTRIES 8192
 PNR_PARAMS_psb_seq    = ENTRIES 8192
 PNR_PARAMS_psb_wcq    = ENTRIES 8192
+
+# At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
+# ports need.
+PNR_UTIL_psb_fq_die = 30

@@ -163,64 +163,65 @@ as the rest of the unit, with those submodules placed in it as macros from
 their abstracts. Every block keeps its large-build sizes. The two decoders
 are identical, and so are the two encoder lanes, so one of each is laid out.
 
-| Block (`make pnr UNIT=...`) | Parameters | Cells | Macros | Contains |
-|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 0 | odd syndromes of one decoder |
-| `psb_bchenc` | M = 14, T = 16 | 9,402 | 0 | one encoder lane with its parity network (`psb_bch_enc`, 4,288) and CRC |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 | 0 | Chien search with its 32 lanes |
-| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 | 0 | inversionless Berlekamp-Massey |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 plus its own logic | 3, plus the three blocks above | chunk buffer, output FIFO and control |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 0 | completion tracking of fq's placement |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 | 0 | die state of fq's placement |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 | 10, plus the two blocks above | the rest of fq's placement |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 | 4, plus `psb_fq_place` | pool, routing, reads |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 | 15 | whole unit |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 | 26 | whole unit |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 | 2 | whole unit |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 20 | whole unit |
-| `psb_fence` | none | 12,792 | 0 | whole unit |
-| `psb_pwrmon` | none | 8,847 | 0 | whole unit |
-| `psb_seq` | ENTRIES = 8192 | 6,242 | 0 | whole unit |
-| `psb_wcq` | ENTRIES = 8192 | 4,706 | 36 | whole unit |
+| Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 43% | +283.8 | +35.2 | +470.2 | +20.5 | 0 | 0 | pass |
+| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | | | | | | | | | stopped in clock tree synthesis, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | stopped in pin placement at 40%, rerun at 30%, see below |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | not reached in the run time |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | not reached in the run time |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 |  | 15 | | | | | | | | | not reached in the run time |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 |  | 26 | | | | | | | | | not reached in the run time |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 |  | 2 | | | | | | | | | not reached in the run time |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 |  | 20 | | | | | | | | | not reached in the run time |
+| `psb_fence` | none | 12,792 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_pwrmon` | none | 8,847 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_seq` | ENTRIES = 8192 | 6,242 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_wcq` | ENTRIES = 8192 | 4,706 |  | 36 | | | | | | | | | not reached in the run time |
 
-The cell and macro counts (macros included in the cells) come from the
-hierarchical statistics of one `make synth` run of the large build on the
-RTL of this README, which had 402,873 cells and 119 macros in all. That run
-flattens the decoder's own logic into `psb_top`, so it has no separate count
-for the rest of `psb_bchdec`. The top level's own logic (4,140 cells in that
-run) and the assembled top are not laid out.
+The decoder's parts are the syndromes (`psb_bchdec_syn`), the
+Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
+lanes (`psb_bchdec_chien`) and the rest of the decoder, which holds the
+chunk buffer, the output FIFO and the control. The flash queue's placement
+is split into its completion tracking (`psb_fq_done`), its die state
+(`psb_fq_die`) and the rest (`psb_fq_place`), and `psb_fq` holds the pool,
+routing and reads around it. One encoder lane (`psb_bchenc`) contains its
+parity network (`psb_bch_enc`, 4,288 cells) and the CRC.
 
-### Layout results
+The `make synth` cell and macro counts (macros included in the cells) come
+from the hierarchical statistics of one `make synth` run of the large build
+on the RTL of this README, which had 402,873 cells and 119 macros in all.
+That run flattens the decoder's own logic into `psb_top`, so it has no
+separate count for the rest of `psb_bchdec`. The layout counts come from the
+block's own flat synthesis in `make pnr`. The top level's own logic (4,140
+cells in the `make synth` run) and the assembled top are not laid out.
 
-Slacks are in picoseconds. Every figure comes from the block's own run of
-`make pnr UNIT=<block>` and its check.
+Slacks are in picoseconds, from the block's own `make pnr UNIT=<block>` run
+and its check, with clocks propagated and parasitics from the routed
+design. A block without figures has not finished a run.
 
-| Block | Core area | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | | | | | | | | | not laid out yet |
-| `psb_bchenc` | | | | | | | | | not laid out yet |
-| `psb_bchdec_chien` | | | | | | | | | not laid out yet |
-| `psb_bchdec_bm` | | | | | | | | | not laid out yet |
-| `psb_bchdec` | | | | | | | | | not laid out yet |
-| `psb_fq_done` | | | | | | | | | not laid out yet |
-| `psb_fq_die` | | | | | | | | | not laid out yet |
-| `psb_fq_place` | | | | | | | | | not laid out yet |
-| `psb_fq` | | | | | | | | | not laid out yet |
-| `psb_resume` | | | | | | | | | not laid out yet |
-| `psb_ckpt` | | | | | | | | | not laid out yet |
-| `psb_regs` | | | | | | | | | not laid out yet |
-| `psb_rdma` | | | | | | | | | not laid out yet |
-| `psb_fence` | | | | | | | | | not laid out yet |
-| `psb_pwrmon` | | | | | | | | | not laid out yet |
-| `psb_seq` | | | | | | | | | not laid out yet |
-| `psb_wcq` | | | | | | | | | not laid out yet |
+`psb_bchenc` stops in clock tree synthesis. The lane captures the page
+header (`i_job_hdr`) straight into `hdr_r`, and once the clock tree is in,
+663 of those flops miss hold by up to 106.9 ps against the 30 ps minimum
+input delay, because the port's clock is ideal and the flop's clock comes
+through the tree. Hold repair inserted 2,012 buffers, reached the flow's
+buffer limit (RSZ-0060) with -70.8 ps left, and stopped the run.
+
+`psb_fq_die` stopped in pin placement at 40% utilization, because its 2,976
+ports need more edge positions than the die had (the flow asked for a
+perimeter of 285.7 µm against 281.6 µm). The block's row in `syn/blocks.mk`
+now asks for 30%.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | no block has been laid out yet (Layout results) |
+| Layout | of the 17 layout blocks only `psb_bchdec_syn` has been laid out and passes. `psb_bchenc` fails hold at the 30 ps minimum input delay once the clock tree is in, and the other blocks have not finished a run (Layout) |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
