@@ -170,8 +170,8 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
 | `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | stopped in pin placement at 40%, rerun at 30%, see below |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | stopped in global routing when the run time ran out |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | stopped in pin placement at 40%, and at 30% in global routing when the run time ran out |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | not reached in the run time |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 |  | 15 | | | | | | | | | not reached in the run time |
@@ -214,14 +214,15 @@ buffer limit (RSZ-0060) with -70.8 ps left, and stopped the run.
 `psb_fq_die` stopped in pin placement at 40% utilization, because its 2,976
 ports need more edge positions than the die had (the flow asked for a
 perimeter of 285.7 µm against 281.6 µm). The block's row in `syn/blocks.mk`
-now asks for 30%.
+now asks for 30%, and the second run passed clock tree synthesis before it
+was stopped in global routing.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks only `psb_bchdec_syn` has been laid out and passes. `psb_bchenc` fails hold at the 30 ps minimum input delay once the clock tree is in, and the other blocks have not finished a run (Layout) |
+| Layout | of the 17 layout blocks only `psb_bchdec_syn` has been laid out, and it passes. `psb_bchenc` fails hold at the 30 ps minimum input delay once the clock tree is in, and the other blocks have not finished a run, so `make pnr` fails (Layout) |
 | Resume pass 2 speed-up over one decoder is small | a new pair of page reads starts only when none is in flight, so trailer reads and page reads mostly alternate and the margin under one decoder is about 18% (`top-large_resume`). The pass-2 reads follow fq's rule that read k goes to decoder k mod DECODERS by counting accepted requests, and the assertion `a_decoder_rotation` in `psb_top` checks that count against fq's own pointer in every top-level test |
 | `SCAN_COUNT` from 257 to 511 | accepted, while the scan list holds 256 entries. The specification is silent and the design walks 256 |
 | Power-cut trials with program failures | the page-by-page check of the pages written before the cut is skipped in them (resume is still checked against the model), and repeat trials make the first dump incomplete only through an energy cut, never through a page that was not placed or a failed seal |
