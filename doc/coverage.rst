@@ -96,24 +96,28 @@ RTL of this commit:
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.0%    3,907 of 3,947
-Branches     at least 90%   97.9%    1,280 of 1,308
-Cover props  listed only    2 of 2   hit 194 and 5,481 times
+Lines        at least 90%   99.2%    3,986 of 4,020
+Branches     at least 90%   98.2%    1,324 of 1,348
+Cover props  listed only    2 of 2   hit 193 and 5,515 times
 ============ ============== ======== ===========
 
-Every one of the 45 test targets passed, and ``make coverage`` merged their
-47 files in 2 s. The earlier flow, which built separate coverage testbenches
-and ran every test a second time on them, gave the same figures.
+Every one of the 61 test targets that ``make test`` requires to pass did so,
+and ``make coverage`` merged their 63 files in 3 s. The run was a clean
+clone of the RTL of this commit with an empty HOME, on six cores. The
+earlier flow, which built separate coverage testbenches and ran every test a
+second time on them, gave the same figures as the merged flow on the RTL
+before the phase budget, range check and pass 2 work. ``make coverage``
+writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
 * ``psb_ckpt_journal``: the journal cut never arrives while the journal
-  reader is advancing (line 168), although ``top-log_irq_more`` lets the
-  DRAIN and JOURNAL budgets expire.
+  reader is advancing (line 168), although ``top-budget_journal`` lets the
+  JOURNAL budget expire between two journal pages.
 * ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
   entry naming a channel or die the build lacks, a trailer with a bad header,
-  a wait for the list grant, and the clamps of ``SCAN_COUNT`` above 256 and of
-  ``PAGES_PER_BLOCK``.
+  a wait for the list grant, and the clamp of ``PAGES_PER_BLOCK``, which the
+  write check now keeps from being reached.
 * ``psb_resume_check``: the chain link checks that reject a bad link count
   or a bad link (lines 347 and 350), and the two early returns of the beat
   mask function (lines 109 and 110).
