@@ -281,7 +281,7 @@ was stopped in global routing.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | of the 17 layout blocks only `psb_bchdec_syn` has been laid out, and it passes. `psb_bchenc` fails hold at the 30 ps minimum input delay once the clock tree is in, and the other blocks have not finished a run, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
-| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. In the coverage run of the figures above, no top-level test let the JOURNAL budget expire in the middle of the journal, so the journal cut (`CK_JOURNAL_CUT`) was never sent (`doc/coverage.rst`). `top-budget_journal` now does, but `make coverage` has not been run again since |
+| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
 | `netlist-test` has not passed | the Verilator build of the whole netlist with the testbench has not been run to the end (see the measured results), so the synthesized netlist has not run a top-level test. Keeping the units out of Verilator's inlining (`dv/gate/netlist.vlt`) shortened that pass on a three-unit part of the netlist, but is untried on the whole of it |
