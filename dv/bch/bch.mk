@@ -21,12 +21,15 @@ $(BCH_VECTORS)/done: dv/bch/gen_bch_vectors.py
 	$(PYTHON) dv/bch/gen_bch_vectors.py $(BCH_VECTORS)
 
 $(BCH_BUILD)/bchenc/Vtb_psb_bchenc: dv/bch/tb_psb_bchenc.sv $(BCH_RTL_DEPS)
+	@mkdir -p $(@D)
 	$(BCH_VERILATOR) --top-module tb_psb_bchenc --Mdir $(@D) $(RTL)/psb_bchenc.sv dv/bch/tb_psb_bchenc.sv
 
 $(BCH_BUILD)/bchdec/Vtb_psb_bchdec: dv/bch/tb_psb_bchdec.sv $(BCH_RTL_DEPS)
+	@mkdir -p $(@D)
 	$(BCH_VERILATOR) --top-module tb_psb_bchdec --Mdir $(@D) $(RTL)/psb_bchdec.sv dv/bch/tb_psb_bchdec.sv
 
 $(BCH_BUILD)/bchdec_gf6/Vtb_psb_bchdec_gf6: dv/bch/tb_psb_bchdec.sv dv/bch/tb_psb_bchdec_gf6.sv $(BCH_RTL_DEPS)
+	@mkdir -p $(@D)
 	$(BCH_VERILATOR) --top-module tb_psb_bchdec_gf6 --Mdir $(@D) $(RTL)/psb_bchdec.sv \
 		dv/bch/tb_psb_bchdec.sv dv/bch/tb_psb_bchdec_gf6.sv
 
