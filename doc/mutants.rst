@@ -185,15 +185,12 @@ with its reason.
 Results
 -------
 
-The last full run was a ``make mutants`` on the RTL of this commit with
-``MUTANT_JOBS=3`` and ``TOP_BUILDS_AT_ONCE=1``, on a shared host. The builds
-and the runs with no row selected took 679 s, and the row runs 189 s
-together (37 s the longest), 1,299 CPU seconds in all. All 27 rows that run
-were killed, m03 is equivalent and m28 and m33 are waived. An earlier run,
-before ``top-large_read_turns`` existed, killed the same rows except m12,
-which survived ``top-dram_error``. Both runs came before m09 left the table
-and m34 was drawn. m34 was then
-proved equivalent (below).
+The last full run was the ``make mutants`` stage of a clean-clone
+``.ci/run`` on the RTL of this commit, with six jobs on a shared host. It
+took 595 s and 2,645 CPU seconds, the two top-level copies included. All 26
+rows that run were killed, m03 and m34 are equivalent and m28 and m33 are
+waived. Row m09 left the table before that run, when its line went with the
+pass 2 read rework, and m34 was drawn in its place.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -216,32 +213,32 @@ In the table, ``Line`` is where the script finds the line today.
 Row   Unit    File                     Line  Kind     Test                 Result
 ===== ======= ======================== ===== ======== ==================== ===================
 m01   wcq     psb_wcq.sv               206   control  top-dram_error       killed
-m02   resume  psb_resume_scan.sv       373   data     top-resume_basic     killed
-m03   resume  psb_resume_scan.sv       500   data     top-resume_damage    equivalent (eqy)
+m02   resume  psb_resume_scan.sv       375   data     top-resume_basic     killed
+m03   resume  psb_resume_scan.sv       501   data     top-resume_damage    equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            91    data     top-one_channel      killed
 m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes      killed
 m10   fq      psb_fq_pool.sv           187   data     top-regs_cases       killed
-m11   fq      psb_fq_read.sv           120   data     top-regs_cases       killed
-m12   rdma    psb_rdma.sv              432   data     top-large_read_turns killed
-m13   regs    psb_regs_cfg.sv          289   data     top-regs_cases       killed
+m11   fq      psb_fq_read.sv           198   data     top-regs_cases       killed
+m12   rdma    psb_rdma.sv              425   data     top-large_read_turns killed
+m13   regs    psb_regs_cfg.sv          293   data     top-regs_cases       killed
 m14   resume  psb_resume_table.sv      320   data     top-regs_cases       killed
-m15   rdma    psb_rdma.sv              220   control  top-dram_error       killed
-m16   fq      psb_fq.sv                336   control  top-dram_error       killed
-m18   rdma    psb_rdma.sv              412   data     top-regs_cases       killed
+m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
+m16   fq      psb_fq.sv                350   control  top-dram_error       killed
+m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
 m19   resume  psb_resume_table.sv      135   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
-m23   seq     psb_seq.sv               252   control  top-resume_stop      killed
+m23   seq     psb_seq.sv               255   control  top-resume_stop      killed
 m24   fq      psb_fq_place.sv          320   control  top-dram_error       killed
 m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
-m26   regs    psb_regs.sv              477   control  top-regs_cases       killed
+m26   regs    psb_regs.sv              512   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
 m29   regs    psb_regs_event.sv        89    control  top-regs_cases       killed
-m30   resume  psb_resume_scan.sv       386   control  top-resume_no_dump   killed
-m31   rdma    psb_rdma.sv              471   control  top-dram_error       killed
+m30   resume  psb_resume_scan.sv       388   control  top-resume_no_dump   killed
+m31   rdma    psb_rdma.sv              464   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-regs_cases       killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
 m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    equivalent (sby)

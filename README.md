@@ -176,7 +176,7 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | not measured. A first build without `dv/gate/netlist.vlt` was still inside Verilator after 45 minutes at 3.9 GB and was stopped. The build with it has not been run | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile 64 s at 4.3 GB, run 83 s (the run alone took 1.5 GB in an earlier run). The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
-| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 27 killed, m03 equivalent (eqy), m28 and m33 waived, in the clean-clone CI run before m09 left the table. m34, drawn in its place, survived a run of that row alone and is proved equivalent on a SymbiYosys miter, by k-induction and by pdr, on both builds | `mutants`, `mutant-m34-proof` (outside CI) |
+| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
