@@ -177,6 +177,7 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile 64 s at 4.3 GB, run 83 s (the run alone took 1.5 GB in an earlier run). The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | 43 min 49 s on six cores (`taskset -c 2-7`, six jobs) of an eight-core machine that ran layout and other builds beside it for the first half: lint and elab 48 s, test 1,629 s, coverage 3 s, formal 351 s, mutants 595 s, 10,088 CPU seconds in all. No two-core or eight-core run has finished on this RTL (see the known issues) | `.ci/run` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -288,3 +289,4 @@ was stopped in global routing.
 | Late DRAM beats after a reset on a reused ARID | beats of a read issued before a reset are dropped while no read is outstanding on their RID, but the block can issue a new read on the same ARID before the old beats have all arrived, and it would take them as the new read's data. The specification does not yet require the interconnect to be drained or reset with the block. The DRAM model reports such a read, and no test reaches it |
 | Generation wrap in repeat dumps | a repeat dump takes the previous generation plus one without a check, so with `GENERATION` near 0xFFFFFFFF a chain can wrap and break resume's rule that link generations increase. The specification has no rule for it yet |
 | Phase budget corners the specification leaves open | the cycle from which a budget counts (the design times out B + 1 cycles after the phase starts), whether a time-out is logged when the last acknowledgment or the end of DRAIN comes in the expiry cycle, whether an expired JOURNAL budget logs `JOURNAL_TRUNC`, and the `JOURNAL_TIMEOUT` argument when a journal page is issued in the expiry cycle. The budget tests accept either outcome there and print which one they saw |
+| CI time on two and eight cores not measured | a two-core run (`taskset -c 0,1`) stopped in `make test` when a BCH unit-test build started before its parent build folder existed, a job-order race that only two jobs hit. The rules now create the folder first, but the run was not repeated. The six-core run used 10,088 CPU seconds, so a two-core run may come close to the 90-minute limit. The largest single costs are `test-fq` (about 800 CPU seconds in one recipe), the two full-cache chain tests and the two top-level builds with coverage |
