@@ -162,7 +162,7 @@ fixed seeds that target uses.
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model | SHED and QUIESCE time out 301 and 401 cycles into budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,373 of 98,747 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,493 of 26,986 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, and the seal marks the journal truncated; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
-| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN (57,903 of 115,807 cycles), both lanes with reads outstanding at the time-out, measured on the RTL before the register range checks and not run again since | `top-large_budget_drain` |
+| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged 57,840 cycles into the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in, and budgets two cycles short time out while two cycles long do not; a DRAIN budget one cycle short of the 8,633-cycle DRAIN logs its time-out with JOURNAL and skips nothing; a return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
@@ -252,7 +252,8 @@ parity network (`psb_bch_enc`, 4,288 cells) and the CRC.
 
 The `make synth` cell and macro counts (macros included in the cells) come
 from the hierarchical statistics of one `make synth` run of the large build
-on the RTL of this README, which had 402,873 cells and 119 macros in all.
+on the RTL before the pass 2 read rework and the register range checks,
+which had 402,873 cells and 119 macros in all.
 That run flattens the decoder's own logic into `psb_top`, so it has no
 separate count for the rest of `psb_bchdec`. The layout counts come from the
 block's own flat synthesis in `make pnr`. The top level's own logic (4,140
