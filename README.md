@@ -168,7 +168,7 @@ fixed seeds that target uses.
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
-| Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (2,617 s in three simulator runs on a loaded machine, on the RTL before the latest changes to `psb_ckpt`, `psb_seq`, `psb_seq_chain`, `psb_regs`, `psb_rdma` and the RAM wrappers; `top-power_cut_short` was run again on the RTL of this README). Of the trials, 667 were repeat dumps (357 from SEALED, 310 from IDLE), whose first dump was left incomplete by an energy cut in 238, a failed seal in 196 and a page not placed in 233. Of the other trials 308 had an energy cut, and 427 trials had a poisoned entry. Program failures hit data, journal, bitmap, tag and seal pages in 138, 91, 78, 183 and 333 trials. In 4 of them a page was not placed before a seal that reached flash, and in none did a failure leave too little room for a data or journal page that the model issues. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (197, 99, 92, 406, 231), in programs of those pages (50, 17, 13, 82, 37), with a retarget pending (114), between seal copies (54), before the first page (25), between pages (1), after the seal (191) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (53, 50, 66, 215, 124), in programs (10, 8, 15, 46, 31), with a retarget pending (56), between seal copies (26), before the first page (17), after the seal (90) and after a seal that failed (1). The new kinds of repeat trial, and the DRAM model, which now returns the beats of reads that were out at the cut, draw other random numbers, so a seed gives other trials than in runs before these changes. `top-power_cut_short` agrees at 50 of 50 | `power-cut` (outside `make test`), and 50 of the trials on fixed seeds in `top-power_cut_short` |
+| Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,180 s in four simulator runs of 500 trials, on the RTL of this README, with the `make test` build of the clean-clone CI run). Of the trials, 667 were repeat dumps (324 from SEALED, 343 from IDLE), whose first dump was left incomplete by a failed seal in 198 and a page not placed in 241, and otherwise by an energy cut. The setups counted 287 energy cuts and 479 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 147, 92, 79, 175 and 349 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (231, 98, 88, 369, 236), in programs of those pages (43, 15, 15, 76, 48), with a retarget pending (103), between seal copies (56), before the first page (22), after the seal (183) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (59, 51, 58, 223, 125), in programs (9, 16, 8, 40, 24), with a retarget pending (57), between seal copies (32), before the first page (13), after the seal (87) and after a seal that failed (2). Four runs split the trials differently from the three of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 401,705 cells, 119 of them macros, 151,263 µm² of which 95,689 µm² in macros, 36 minutes with `SYNTH_CORES=2` (Yosys used one core, 1.3 GB at most) | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +466.1 ps, from `i_paddr[0]` to `u_regs.u_log` `dropped_r[9]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
