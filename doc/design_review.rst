@@ -116,8 +116,10 @@ First review
      - Three chunk buffers, Berlekamp-Massey at up to two cycles an
        iteration, correction applied on readout.
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
-       (no negative setup slack at the slow corner before placement); no
-       placed and routed run
+       (no negative setup slack at the slow corner before placement). Of
+       the decoder's layout blocks only the syndromes are routed
+       (``make pnr UNIT=psb_bchdec_syn``, +283.8 ps setup at WC), and the
+       Berlekamp-Massey and Chien blocks are not laid out yet
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
