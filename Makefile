@@ -50,7 +50,9 @@ test: unit-tests top-tests known-issues
 unit-tests: $(filter-out $(KNOWN_FAIL),$(UNIT_TESTS))
 top-tests: $(filter-out $(KNOWN_FAIL),$(TOP_TESTS))
 
-known-issues:
+# The known failures run in a make of their own, so the top-level builds they
+# use are made here first. Otherwise both makes would build one folder at once.
+known-issues: $(addprefix $(TOP_BUILD)/,$(addsuffix /Vtb_psb_top,small large))
 	@for target in $(KNOWN_FAIL); do \
 	  $(MAKE) --no-print-directory $$target || echo "known issue: $$target still fails"; \
 	done
