@@ -81,16 +81,22 @@ its current page has a DRAM burst left to read and one of its units is free.
 Tag pages and the seal read nothing from DRAM.
 
 The lane of the next read is chosen in the cycle that ARVALID rises, or in
-the cycle of a handshake when ARVALID stays high for a further read. If both
-lanes are requesting then, the lane that did not get the previous read wins.
-Lane 0 wins the first such tie after reset. ARVALID, ARID and ARADDR then
-hold until ARREADY, and a lane that starts requesting in the meantime waits
-for the following read. For example, with both lanes on pages that still
-have at least 8 bursts to read and ARREADY held low until both buffers
-are empty, ARVALID stays high with one ARID. Once ARREADY rises and stays
-high, the reads alternate between the lanes for 16 reads, starting with that
-ARID, which reserves both buffers. After that the order follows the units as
-they are freed.
+the cycle of a handshake when ARVALID stays high for a further read.
+ARVALID, ARID and ARADDR then hold until ARREADY, and a lane that starts
+requesting in the meantime waits for the following read.
+
+If both lanes are requesting at a choice, the lane that did not get the
+previous read wins. A reset gives the turn to lane 0, so a tie before any
+read has been issued since the reset goes to lane 0. Every later tie follows
+the previous read, even when it is the first tie after the reset. Say lane 0
+alone asks after a reset and gets the first read. When both lanes ask at the
+next choice, lane 1 wins.
+
+For example, with both lanes on pages that still have at least 8 bursts to
+read and ARREADY held low until both buffers are empty, ARVALID stays high
+with one ARID. Once ARREADY rises and stays high, the reads alternate between
+the lanes for 16 reads, starting with that ARID, which reserves both buffers.
+After that the order follows the units as they are freed.
 
 R beats whose RID has no read outstanding (only possible right after a
 reset, since DRAM is not reset with the block) are dropped. They poison
