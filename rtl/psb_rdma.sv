@@ -621,6 +621,34 @@ module psb_rdma
   a_seal_start_held :
   assert property (p_seal_start_held)
   else $error("psb_rdma seal start dropped before it was taken");
+
+  // When both lanes ask at a choice, the lane that did not get the previous
+  // read wins, and lane 0 wins while no read has gone out since reset. The
+  // AR outputs are registered, so the winner shows on ARID a cycle later.
+  if (LANES == 2) begin : g_sva_turn
+    logic sva_read_seen_r;
+    logic sva_last_lane_r;
+    logic sva_turn;
+    logic sva_turn_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) sva_read_seen_r <= 1'b0;
+      else if (o_axi_arvalid) sva_read_seen_r <= 1'b1;
+      if (o_axi_arvalid) sva_last_lane_r <= o_axi_arid[0];
+      sva_turn_r <= sva_turn;
+    end
+
+    assign sva_turn = o_axi_arvalid ? !o_axi_arid[0] : sva_read_seen_r && !sva_last_lane_r;
+
+    property p_tie_turn;
+      @(posedge i_clk) disable iff (!i_rst_n)
+          (!o_axi_arvalid || i_axi_arready) && lane_ar_valid == '1 |=>
+          !o_axi_arvalid || o_axi_arid == AXI_ID_W'(sva_turn_r);
+    endproperty
+    a_tie_turn :
+    assert property (p_tie_turn)
+    else $error("psb_rdma lane %0d won a tie that was lane %0d's", o_axi_arid, sva_turn_r);
+  end
 `endif
 
 endmodule
