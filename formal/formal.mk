@@ -1,5 +1,5 @@
-# SymbiYosys proofs of the fence, write-cache lists and checkpoint seal, and a
-# Verilator run of the same property wrappers
+# SymbiYosys proofs of the fence, write-cache lists, checkpoint seal and DRAM
+# lane turn, and a Verilator run of the same property wrappers
 
 SBY ?= sby
 VERILATOR ?= verilator
@@ -13,7 +13,7 @@ FORMAL_TIMEOUT ?= 600
 # Each proof as name:sby file:task
 FORMAL_JOBS := fence-safety:fence:safety fence-flow:fence:flow fence-reset:fence:reset \
 	fence-cover:fence:cover wcq-lists:wcq:lists wcq-cover:wcq:cover ckpt-seal:ckpt:seal \
-	ckpt-cover:ckpt:cover
+	ckpt-cover:ckpt:cover rdma-turn:rdma:turn rdma-cover:rdma:cover
 FORMAL_PROOFS := $(foreach job,$(FORMAL_JOBS),$(firstword $(subst :, ,$(job))))
 FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -54,19 +54,23 @@ FORMAL_SIM_ckpt := $(RTL)/psb_pkg.sv $(RTL)/psb_crc_pkg.sv $(RTL)/psb_fifo.sv \
 	$(RTL)/psb_ram_1r1w.sv $(RTL)/psb_ckpt_status.sv $(RTL)/psb_ckpt_journal.sv \
 	$(RTL)/psb_ckpt_seal.sv $(RTL)/psb_ckpt_chain.sv $(RTL)/psb_ckpt_fill.sv \
 	$(RTL)/psb_ckpt_job.sv $(RTL)/psb_ckpt.sv
+FORMAL_SIM_rdma := $(RTL)/psb_pkg.sv $(RTL)/psb_fifo.sv $(RTL)/psb_ram_1r1w.sv \
+	$(RTL)/psb_rdma_lane.sv $(RTL)/psb_rdma.sv
 
-# Runs as unit:seed:cycles:plusargs. The second fence run resets under traffic.
+# Runs as unit:seed:cycles:plusargs. The second fence run resets under traffic,
+# and the rdma runs always do.
 FORMAL_SIM_RUNS := fence:1:40000: fence:2:40000:+resets wcq:1:60000: wcq:2:60000: \
-	ckpt:1:40000: ckpt:2:40000:
+	ckpt:1:40000: ckpt:2:40000: rdma:1:40000: rdma:2:40000:
 
 formal-sim:
 	@mkdir -p $(FORMAL_SIM_BUILD); status=0; \
-	for unit in fence wcq ckpt; do \
+	for unit in fence wcq ckpt rdma; do \
 		rm -f $(FORMAL_SIM_BUILD)/$$unit/Vtb_psb_$${unit}_formal; \
 		case $$unit in \
 			fence) sources="$(FORMAL_SIM_fence)";; \
 			wcq) sources="$(FORMAL_SIM_wcq)";; \
 			ckpt) sources="$(FORMAL_SIM_ckpt)";; \
+			rdma) sources="$(FORMAL_SIM_rdma)";; \
 		esac; \
 		if ! $(VERILATOR) $(FORMAL_SIM_FLAGS) --top-module tb_psb_$${unit}_formal \
 			--Mdir $(FORMAL_SIM_BUILD)/$$unit $$sources formal/psb_$${unit}_formal.sv \
