@@ -14,9 +14,9 @@ at once added cases 36 to 43. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
-means only part of the covering work was run, ``pending`` means the test is
-not written yet, and ``open`` means the fault is not fixed yet and is listed
-in the README's known issues.
+means only part of the covering work was run or passes, ``pending`` means
+the test is not written yet, and ``open`` means the fault is not fixed yet
+and is listed in the README's known issues.
 
 First review
 ------------
@@ -328,11 +328,18 @@ Lane turns on the DRAM read channel
    * - 30
      - The first tie after reset has no previous read to turn from.
      - low
-     - Lane 0 wins the first tie after reset.
-     - top ``large_first_tie`` (ARREADY always high, 83 setups of data,
-       journal and bitmap pages, each from a reset). Lane 0 takes the first
-       page of every dump and asks first, so no setup has made both lanes
-       ask in the cycle that ARVALID first rises, and the test fails.
+     - A reset gives the turn to lane 0. A tie before any read has been
+       issued since the reset goes to lane 0, and every later tie goes to
+       the lane that did not get the previous read, also when it is the
+       first tie since the reset.
+     - formal ``rdma-turn`` (k-induction at depth 8 on ``psb_rdma`` with two
+       lanes, passes) and ``rdma-cover`` (reaches a tie before the first
+       read and a tie after a read of each lane, passes). Top
+       ``large_first_tie`` (ARREADY always high, 83 setups of data, journal
+       and bitmap pages, each from a reset) fails. The design's fq hands the
+       first page after a reset to lane 0, which asks first, so no setup has
+       made both lanes ask in the cycle that ARVALID first rises. The
+       specification does not say which lane takes a page.
      - partly
    * - 31
      - R beats of reads issued before a reset arrive after it, since DRAM is

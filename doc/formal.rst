@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-We prove three properties of the dump path with SymbiYosys, each on one unit
-at a small size. Every unit sits in a property wrapper (``formal/psb_*_formal.sv``)
+We prove the three invariants of the dump path and the lane turn of the DRAM
+read port with SymbiYosys, each on one unit at a small size. Every unit sits in a property wrapper (``formal/psb_*_formal.sv``)
 that drives it with legal stimulus, keeps a small reference model written from
 the interface specification, and checks the unit's ports against it. The
 wrappers read the RTL as it is and change none of it.
@@ -28,23 +28,26 @@ where the Yosys front end takes most of them.
 ================ ====================== ============= =========== ====== ======
 Target           Unit and size          Engine        Kind        Time   Result
 ================ ====================== ============= =========== ====== ======
-``fence-safety`` ``psb_fence``, 4 tags  smtbmc yices  full, k=4   8 s    pass
-``fence-flow``   ``psb_fence``, 4 tags  smtbmc yices  full, k=14  94 s   pass
+``fence-safety`` ``psb_fence``, 4 tags  smtbmc yices  full, k=4   11 s   pass
+``fence-flow``   ``psb_fence``, 4 tags  smtbmc yices  full, k=14  124 s  pass
 ``fence-reset``  ``psb_fence``, 4 tags  smtbmc yices  BMC, 8      4 s    pass
-``fence-cover``  ``psb_fence``, 4 tags  smtbmc yices  cover, 24   12 s   pass
-``wcq-lists``    ``psb_wcq``, 4 entries smtbmc yices  full, k=4   91 s   pass
-``wcq-cover``    ``psb_wcq``, 4 entries smtbmc yices  cover, 30   76 s   pass
-``ckpt-seal``    ``psb_ckpt``, 64       smtbmc yices  full, k=4   4 s    pass
+``fence-cover``  ``psb_fence``, 4 tags  smtbmc yices  cover, 24   8 s    pass
+``wcq-lists``    ``psb_wcq``, 4 entries smtbmc yices  full, k=4   138 s  pass
+``wcq-cover``    ``psb_wcq``, 4 entries smtbmc yices  cover, 30   47 s   pass
+``ckpt-seal``    ``psb_ckpt``, 64       smtbmc yices  full, k=4   5 s    pass
                  entries, 128 pages
-``ckpt-cover``   ``psb_ckpt``, 64       smtbmc yices  cover, 40   19 s   pass
+``ckpt-cover``   ``psb_ckpt``, 64       smtbmc yices  cover, 40   59 s   pass
                  entries, 128 pages
+``rdma-turn``    ``psb_rdma``, 2 lanes  smtbmc yices  full, k=8   3 s    pass
+``rdma-cover``   ``psb_rdma``, 2 lanes  smtbmc yices  cover, 16   3 s    pass
 ================ ====================== ============= =========== ====== ======
 
 The cover targets show that the stimulus rules leave the interesting cases
 reachable, so a pass is not vacuous. They reach a granted and a refused
 acknowledgment and a full completion queue in the fence, a refused insert,
-the unlink of a middle entry, a three-entry walk and a release in wcq, and a
-seal after three pages in ckpt.
+the unlink of a middle entry, a three-entry walk and a release in wcq, a
+seal after three pages in ckpt, and in rdma a tie before the first read
+after reset and a tie after a read of each lane.
 
 Fence (property 1)
 ------------------
@@ -167,6 +170,40 @@ completes the seal only after its payload has been streamed. ``i_fq_idle``,
 first cycle and may come again at any cycle, and the configuration is taken
 again while it is held.
 
+DRAM lane turn
+--------------
+
+``psb_rdma`` runs with two lanes, a 256-bit port and ``ENTRIES = 2048``. The
+turn logic has no size of its own, so two lanes are all it needs. A lane
+*requests* while its burst request to the shared AR stage is up
+(``lane_ar_valid``). A *choice* is a cycle out of reset with ARVALID low or
+ARREADY high, and a *tie* is a choice with both lanes requesting. The AR
+outputs are registered, so the read chosen in one cycle shows on ARVALID and
+ARID in the next.
+
+The wrapper remembers whether ARVALID has been high since reset and the
+ARID it last showed. From these it names the lane whose turn it is: lane 0
+while no read has gone out since reset, and otherwise the lane that did not
+get the previous read.
+
+==================== ========================================================
+Property             Rule
+==================== ========================================================
+``a_turn``           A read that shows on AR in the cycle after a tie
+                     carries the ARID of the lane whose turn it was.
+``l_turn``           The arbiter's turn register equals the wrapper's turn
+                     (proof lemma).
+==================== ========================================================
+
+Apart from the lemma, the lane requests are the only signals taken from
+inside the unit, because the specification defines a tie by them and they
+have no port. The stimulus
+rules are these. Reset is held in the first cycle and may come again at any
+cycle. A job offered to a lane holds until taken. DRAM beats, ARREADY, the
+payload readies and the seal and tag inputs are free, because the turn must
+hold whatever they do. The same rule is asserted as ``a_tie_turn`` at the end
+of ``psb_rdma``, so every simulation with two lanes checks it too.
+
 Fault found
 -----------
 
@@ -185,13 +222,19 @@ half of property 3 in ckpt (one final status for every entry given a
 record), the seal payload, the page CRCs or the journal arithmetic. In wcq
 the stamps, the oldest-first order within a class, the host data and the
 walk's progress are not checked. In the fence the events, ``o_tags``,
-``o_busy`` and ``o_closed`` are not checked. No proof shows that a dump
-seals eventually. Each of these is left to the unit and top-level tests.
+``o_busy`` and ``o_closed`` are not checked. In rdma only the turn is
+proven, not when a lane requests, the burst addresses or the limit of 16
+reads. No proof shows that a dump seals eventually. Each of these is left to
+the unit and top-level tests.
 
 Running
 -------
 
 ``make formal`` runs every target above and prints one line each, and
-``make formal-<target>`` runs one. ``make formal-sim`` builds the three
-wrappers with their testbenches in Verilator and runs two seeds each. Logs
+``make formal-<target>`` runs one. ``make formal-sim`` builds the four
+wrappers with their testbenches in Verilator and runs two seeds each. The
+rdma testbench answers reads in order from a DRAM model and resets the unit
+every 2,000 cycles, offering both lanes a job at once after half of the
+resets, and it fails unless it has seen a tie before the first read and
+ties after a read of each lane. Logs
 and the sby work folders are placed in ``build/formal``.

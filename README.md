@@ -166,7 +166,7 @@ fixed seeds that target uses.
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in, and budgets two cycles short time out while two cycles long do not; a DRAIN budget one cycle short of the 8,633-cycle DRAIN logs its time-out with JOURNAL and skips nothing; a return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
-| Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
+| Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,180 s in four simulator runs of 500 trials, on the RTL of this README, with the `make test` build of the clean-clone CI run). Of the trials, 667 were repeat dumps (324 from SEALED, 343 from IDLE), whose first dump was left incomplete by a failed seal in 198 and a page not placed in 241, and otherwise by an energy cut. The setups counted 287 energy cuts and 479 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 147, 92, 79, 175 and 349 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (231, 98, 88, 369, 236), in programs of those pages (43, 15, 15, 76, 48), with a retarget pending (103), between seal copies (56), before the first page (22), after the seal (183) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (59, 51, 58, 223, 125), in programs (9, 16, 8, 40, 24), with a retarget pending (57), between seal copies (32), before the first page (13), after the seal (87) and after a seal that failed (2). Four runs split the trials differently from the three of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 401,705 cells, 119 of them macros, 151,263 µm² of which 95,689 µm² in macros, 36 minutes with `SYNTH_CORES=2` (Yosys used one core, 1.3 GB at most) | `make synth` (outside CI) |
@@ -285,7 +285,7 @@ was stopped in global routing.
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
-| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
+| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
 | `netlist-test` has not passed | the Verilator build of the whole netlist with the testbench has not been run to the end (see the measured results), so the synthesized netlist has not run a top-level test. Keeping the units out of Verilator's inlining (`dv/gate/netlist.vlt`) shortened that pass on a three-unit part of the netlist, but is untried on the whole of it |
 | Late DRAM beats after a reset on a reused ARID | beats of a read issued before a reset are dropped while no read is outstanding on their RID, but the block can issue a new read on the same ARID before the old beats have all arrived, and it would take them as the new read's data. The specification does not yet require the interconnect to be drained or reset with the block. The DRAM model reports such a read, and no test reaches it |
 | Generation wrap in repeat dumps | a repeat dump takes the previous generation plus one without a check, so with `GENERATION` near 0xFFFFFFFF a chain can wrap and break resume's rule that link generations increase. The specification has no rule for it yet |
