@@ -179,7 +179,9 @@ turn logic has no size of its own, so two lanes are all it needs. A lane
 (``lane_ar_valid``). A *choice* is a cycle out of reset with ARVALID low or
 ARREADY high, and a *tie* is a choice with both lanes requesting. The AR
 outputs are registered, so the read chosen in one cycle shows on ARVALID and
-ARID in the next.
+ARID in the next. The specification places a fresh choice in the cycle that
+ARVALID rises, which is the same at the ports, because no port shows the
+requests.
 
 The wrapper remembers whether ARVALID has been high since reset and the
 ARID it last showed. From these it names the lane whose turn it is: lane 0
