@@ -10,7 +10,10 @@ pages were checked the same way before their RTL, which added cases 20 to
 its RTL, against the specification alone, and added cases 27 to 31. The
 rule for the ``DUMP_`` registers after an abort was checked the same way and
 added cases 32 to 35, and the pass 2 read rule that lets both decoders work
-at once added cases 36 to 43. Every case that held is listed below
+at once added cases 36 to 43. Closing three gaps in the specification
+(old DRAM beats after a reset, the generation of a repeat dump at the top
+of its range, and the corners of the phase budgets) widened case 31 and
+added cases 44 to 46. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -337,9 +340,15 @@ Lane turns on the DRAM read channel
    * - 31
      - R beats of reads issued before a reset arrive after it, since DRAM is
        not reset with the block. Their owner and their RRESP are undefined.
-     - low
+       Once the block reads again on the same ARID, an old beat would be
+       taken as data of the new read.
+     - medium
      - Beats with no read outstanding for their RID are dropped, poison
-       nothing and log no ``DRAM_ERROR``.
+       nothing and log no ``DRAM_ERROR``. A reset of the block alone
+       requires the SoC to reset the interconnect's read path with it or to
+       hold the reset until every read has returned, and an old beat after
+       a new read on its ARID is outside the specification. The DRAM model
+       reports a new read on an ID that still owes old beats as an error.
      - top ``reset_stale_reads`` (reset in DRAIN with six reads out, their
        beats answered with errors after it, one of them waiting at the end
        of the reset). The DRAM model returns such beats after every reset
@@ -500,4 +509,57 @@ Pass 2 reads on both decoders
        ignored, the beat is seen at the channel port a cycle late, and the
        waits are bounded by the eight slots and the flash reads.
      - none (wording)
+     - pending
+
+Budgets and generations
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 44
+     - A repeat dump after a first dump near 0xFFFFFFFF takes the previous
+       generation plus one and wraps to 0, so the chain's link generations
+       no longer increase and resume rejects its seal.
+     - medium
+     - A repeat dump starts only while ``DUMP_GENERATION`` is below
+       0xFFFFFFFF. At 0xFFFFFFFF the fault logs ``REPEAT_REFUSED`` and the
+       chain stays as sealed. ARM still accepts 0xFFFFFFFF.
+     - top ``generation_wrap``
+     - pending
+   * - 45
+     - The specification left four budget corners open: the cycle a budget
+       counts from, an acknowledgment or the end of a phase in the expiry
+       cycle, ``JOURNAL_TRUNC`` after a JOURNAL expiry, and the
+       ``JOURNAL_TIMEOUT`` argument when a journal page goes out in the
+       expiry cycle. DRAIN and SEAL also logged a time-out when their last
+       cycle was the expiry cycle, unlike SHED, QUIESCE and JOURNAL.
+     - low
+     - One rule for every phase: cycle 0 is the first cycle of the mode, the
+       budget expires in cycle B, a phase that ends on its own by then logs
+       nothing, and the time-out pulses in cycle B + 1.
+     - top ``budget_edges`` (SHED, QUIESCE, DRAIN and JOURNAL one and two
+       cycles around the end), ``budget_shed``, ``budget_quiesce``,
+       ``budget_drain``, ``budget_journal``, ``budget_seal``
+     - pending
+   * - 46
+     - A JOURNAL budget that expires while only bitmap or tag pages are left
+       marks the journal truncated although every journal page was issued,
+       so the dump counts as incomplete and the next fault starts a repeat
+       dump. A journal page could also still be issued up to three cycles
+       after the time-out, outside its argument.
+     - medium
+     - The expiry stops journal pages in its own cycle, and the journal is
+       marked truncated only when a journal page is left out. The time-out
+       and ``JOURNAL_TRUNC`` then carry the sequence number of the first
+       bitmap or tag page.
+     - top ``budget_journal`` (cut in the journal and in the tag pages),
+       ``budget_edges``
      - pending

@@ -46,6 +46,15 @@ its own commands after a reset. A reset ends every flash operation in
 flight. No status or read beat of a command sent before the reset arrives
 after it, and a program cut by the reset leaves its page undefined.
 
+The DRAM read path has a similar requirement. ARID is the lane number, so
+after a reset the block issues its reads on the same IDs as before, and a
+beat of a read from before the reset would be taken as data of the new one.
+A reset of the block alone therefore requires the SoC either to reset the
+interconnect's read path for the block together with it, or to hold
+``i_rst_n`` low until every read that the block has issued (at most 16) has
+returned all its beats. What the block does with beats that still arrive
+after the reset is given under the DRAM port below.
+
 Port summary
 ------------
 
@@ -92,9 +101,14 @@ high, the reads alternate between the lanes for 16 reads, starting with that
 ARID, which reserves both buffers. After that the order follows the units as
 they are freed.
 
-R beats whose RID has no read outstanding (only possible right after a
-reset, since DRAM is not reset with the block) are dropped. They poison
-nothing and log no ``DRAM_ERROR``.
+R beats whose RID has no read outstanding are dropped. They poison nothing
+and log no ``DRAM_ERROR``. Such beats can only be left over from reads issued
+before a reset. The block issues no read until a dump enters DRAIN, which is
+more than ``ENTRIES`` cycles after a reset because ARM waits for the wcq
+sweep, so an interconnect that still returns old beats shortly after the
+reset ends does no harm. A beat of a read from before the reset that arrives
+after the block has issued a new read on the same ARID is outside this
+specification, which is why the reset requirement above exists.
 
 Flash channels
 ~~~~~~~~~~~~~~
@@ -381,9 +395,9 @@ Dump sequence
 A qualified fault in ARMED closes admission and enters FENCE. The sequencer
 waits for the fence to report closed and enters SHED, where ``o_shed_req`` is
 raised for the domains in ``SHED_MASK``. SHED ends when every requested domain
-has acknowledged or ``SHED_BUDGET`` cycles have passed (shed time-out event).
+has acknowledged or its budget runs out (see Phase budgets below).
 QUIESCE raises ``o_quiesce_req`` and ends when ``i_quiesce_ack`` is high or
-``QUIESCE_BUDGET`` cycles have passed (quiesce time-out event), and then
+its budget runs out, and then
 waits, without a budget, for the fence's completion pipeline and wcq's
 pipeline to empty. The lists are then frozen: the class counts are latched,
 the checkpoint unit clears its entry status, snapshots the journal and bitmap
@@ -419,6 +433,57 @@ the journal, bitmap and tag pages, in that order. SEAL waits until every page is
 completed and then writes the seal page. The mode enters SEALED when the seal
 page completes (seal interrupt) or when it cannot be placed (seal-failed
 status and interrupt).
+
+Phase budgets
+~~~~~~~~~~~~~
+
+SHED, QUIESCE, DRAIN, JOURNAL and SEAL each have a budget of B cycles
+(``SHED_BUDGET`` to ``SEAL_BUDGET``), and FENCE has none. We number the
+cycles of a phase from 0, the first cycle in which ``STATUS.MODE`` shows it,
+which is also the first cycle of ``o_shed_req`` in SHED and of
+``o_quiesce_req`` in QUIESCE. The budget
+*expires* in cycle B. A phase that ends on its own in cycle B or earlier
+logs no time-out. Otherwise its time-out event pulses in cycle B + 1, once,
+and the phase goes on as the table says. A phase *ends on its own* in the
+cycle that decides its end, and QUIESCE in the cycle that ends its wait for
+the acknowledgment:
+
+========= ================================== ==================================================
+Phase     Ends on its own in the cycle       At the expiry
+========= ================================== ==================================================
+SHED      in which every requested domain's  SHED ends in cycle B, so ``SHED_TIMEOUT`` pulses in
+          ``i_shed_ack`` is high             the first cycle of QUIESCE and logs QUIESCE
+QUIESCE   in which ``i_quiesce_ack`` is high the wait for the acknowledgment ends in cycle B and
+                                             ``QUIESCE_TIMEOUT`` logs QUIESCE. The wait for the
+                                             pipelines that follows has no budget
+DRAIN     that is its last one               every entry decided from cycle B on is skipped,
+                                             with a class cut at the first of them, and
+                                             ``DRAIN_TIMEOUT`` logs DRAIN
+JOURNAL   that is its last one               no journal page is issued from cycle B on. The
+                                             bitmap and tag pages still are, and
+                                             ``JOURNAL_TIMEOUT`` logs JOURNAL
+SEAL      that is its last one               nothing changes, and ``SEAL_TIMEOUT`` logs SEAL
+========= ================================== ==================================================
+
+For example, with ``SHED_BUDGET`` = 300 and SHED showing from cycle 1,000, an
+acknowledgment that completes the requested set in cycle 1,300 ends SHED
+without a time-out, and QUIESCE starts in cycle 1,301. If the last
+acknowledgment comes in cycle 1,301 instead, ``SHED_TIMEOUT`` pulses in
+1,301 with the mode already QUIESCE. A DRAIN whose last cycle is cycle B
+logs no time-out and skips nothing, while one that lasts a cycle longer logs
+``DRAIN_TIMEOUT`` in its last cycle, even when the walk had already passed
+every entry. Which entry is the first one decided in cycle B depends on the
+record pipeline, so tests read the cut from the seal.
+
+A JOURNAL budget that expires while journal pages are still to be issued
+cuts the journal. The journal is marked truncated, and ``JOURNAL_TRUNC`` is
+logged unless an earlier cause had already truncated it. Both events carry
+the same ``DUMP_PAGES``. Because no journal page is issued in cycle B or
+later, this is the sequence number that the dump's first bitmap or tag page
+gets (9 in a first dump of 4 data pages and 5 journal pages). When every
+journal page had been issued before cycle B and only bitmap or tag pages
+remained, the time-out is still logged, but the journal is complete, nothing
+is marked truncated and no ``JOURNAL_TRUNC`` is logged.
 
 Energy rule
 ~~~~~~~~~~~
@@ -513,6 +578,14 @@ each dump in it describes the whole chain up to that dump:
   generation.
 * *Limit.* A repeat dump that would need a fifth link does not start. The
   fault then only logs ``REPEAT_REFUSED``, and the chain stays as sealed.
+* *Generation.* Link generations must increase, so a repeat dump never
+  wraps its generation. When the previous dump's generation
+  (``DUMP_GENERATION``) is 0xFFFFFFFF, the fault starts no dump and only
+  logs ``REPEAT_REFUSED``, as at the limit, and the chain stays as sealed.
+  For example, ARM with ``GENERATION`` = 0xFFFFFFFE and an energy cut give
+  an incomplete dump 0xFFFFFFFE. The next fault starts repeat dump
+  0xFFFFFFFF, and if that one is incomplete too, the fault after it is
+  refused.
 * *Room.* At the freeze of a repeat dump, with J, B and T its journal,
   bitmap and tag pages, the dump goes on into DRAIN only when the ordinary
   pool pages left cover J + B + T + 1 and D + J + B + T + 1 is at most
@@ -682,9 +755,8 @@ ring when start equals end and ``JOURNAL_FULL`` is set. A tail longer than 2
 MiB keeps its newest 2 MiB and is marked truncated. Journal page j covers
 tail bytes 16,384j onward (DRAM ring offset ``(start + 16,384j) mod size``,
 wrapping). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
-of 1 KiB, at most 64 KiB). When ``JOURNAL_BUDGET`` cycles of the JOURNAL
-phase pass, no further journal page is issued and the journal is marked
-truncated (journal time-out event), but bitmap pages are still written.
+of 1 KiB, at most 64 KiB). A JOURNAL budget that expires cuts the journal
+pages as given under Phase budgets.
 
 Tag pages
 ~~~~~~~~~

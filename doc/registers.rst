@@ -556,7 +556,11 @@ A typical ARM after reset loads the pool through the pool window, sets
 is clear. A read of 0x00000000 then means the block is armed.
 Repeat dumps take generations above ``GENERATION`` on their own, so the next
 ARM must use a generation above ``DUMP_GENERATION`` and above every
-generation still on flash.
+generation still on flash. ARM accepts 0xFFFFFFFF, because a first dump
+with that generation is sealed and resumed like any other. Only its repeat
+dumps are refused, since they would wrap. Firmware that wants room for the
+whole chain keeps ``GENERATION`` at or below 0xFFFFFFFC, one generation for
+each further link.
 
 Pool window
 -----------
