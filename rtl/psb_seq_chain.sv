@@ -3,7 +3,7 @@
 // fault that qualifies while a dump or resume is running until the mode is
 // SEALED or IDLE again, and then decide whether that fault starts a repeat
 // dump or is refused. We also check the ARM generation against the chain and
-// the last resume.
+// the last resume, and refuse a repeat dump whose generation would wrap.
 module psb_seq_chain
   import psb_pkg::*;
 (
@@ -40,6 +40,7 @@ module psb_seq_chain
   logic last_placed_r;
   logic sealed_before_r;
   logic generation_ok_r;
+  logic generation_top_r;
   logic settled;
   logic running;
   logic chain_open;
@@ -59,17 +60,18 @@ module psb_seq_chain
   // Resume falls back by one generation only, so a dump whose seal was not
   // placed may not be followed by another one once the chain has a seal.
   assign seal_rule = !last_placed_r && sealed_before_r;
-  assign o_refused = wants_repeat && (seal_rule || i_chain_full);
-  assign o_repeat = wants_repeat && !seal_rule && !i_chain_full;
+  assign o_refused = wants_repeat && (seal_rule || i_chain_full || generation_top_r);
+  assign o_repeat = wants_repeat && !seal_rule && !i_chain_full && !generation_top_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      remember_r      <= 1'b0;
-      chain_open_r    <= 1'b0;
-      incomplete_r    <= 1'b0;
-      last_placed_r   <= 1'b0;
-      sealed_before_r <= 1'b0;
-      generation_ok_r <= 1'b0;
+      remember_r       <= 1'b0;
+      chain_open_r     <= 1'b0;
+      incomplete_r     <= 1'b0;
+      last_placed_r    <= 1'b0;
+      sealed_before_r  <= 1'b0;
+      generation_ok_r  <= 1'b0;
+      generation_top_r <= 1'b0;
     end else begin
       if (i_fault && running) begin
         remember_r <= 1'b1;
@@ -93,7 +95,11 @@ module psb_seq_chain
         sealed_before_r <= sealed_before_r || last_placed_r;
       end
 
-      generation_ok_r <= (i_generation > i_dump_generation) && (i_generation > i_resume_newest);
+      generation_ok_r  <= (i_generation > i_dump_generation) && (i_generation > i_resume_newest);
+
+      // The dump generation changes only from DRAIN to SEAL, so the flag is
+      // current by the time a fault in SEALED or IDLE reads it.
+      generation_top_r <= (i_dump_generation == '1);
     end
   end
 
@@ -128,6 +134,13 @@ module psb_seq_chain
   a_no_repeat_without_arm :
   assert property (p_no_repeat_without_arm)
   else $error("psb_seq_chain repeat dump outside an open chain");
+
+  property p_no_generation_wrap;
+    @(posedge i_clk) disable iff (!i_rst_n) o_repeat |-> i_dump_generation != '1;
+  endproperty
+  a_no_generation_wrap :
+  assert property (p_no_generation_wrap)
+  else $error("psb_seq_chain repeat dump started at the top generation");
 `endif
 
 endmodule

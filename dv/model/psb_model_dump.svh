@@ -73,6 +73,7 @@
     static function repeat_e repeat_on_fault(model_dump previous);
       if (!previous.incomplete()) return RP_NOTHING;
       if (previous.seal_failed && previous.earlier_sealed) return RP_REFUSED;
+      if (previous.generation == 32'hFFFF_FFFF) return RP_REFUSED;
       if (previous.link_first.size() == CHAIN_LINKS &&
           previous.link_first[CHAIN_LINKS-1] != previous.data_end)
         return RP_REFUSED;

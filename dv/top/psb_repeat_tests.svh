@@ -872,3 +872,110 @@ task automatic test_repeat_cut();
   repeat_cut_run(CUT_TAG, 210);
   repeat_cut_run(CUT_BEFORE_SEAL, 220);
 endtask
+
+// The log emptied before a fault, so that the full log of a dump cannot
+// drop the events the test looks for
+task automatic drain_log_quiet();
+  log_record_t seen[$];
+  drain_log(seen);
+endtask
+
+// One REPEAT_REFUSED since the log was last emptied, in the given mode
+task automatic expect_refused_logged(mode_e mode, string label);
+  log_record_t seen[$];
+  int found;
+  drain_log(seen);
+  found = 0;
+  foreach (seen[index]) begin
+    if (seen[index].code != EV_REPEAT_REFUSED) continue;
+    found++;
+    if (seen[index].mode != mode || seen[index].arg != 0)
+      tb_error($sformatf("%s: %s, expected mode %0d and argument 0", label,
+                         entry_text(seen[index]), mode));
+  end
+  if (found != 1) tb_error($sformatf("%s: REPEAT_REFUSED logged %0d times", label, found));
+endtask
+
+// Generations at the top of their range. A chain from 0xFFFFFFFE takes one
+// repeat dump at 0xFFFFFFFF, and the fault after it is refused because the
+// next generation would wrap. A first dump at 0xFFFFFFFF is accepted, and
+// its own repeat dump is refused.
+task automatic test_generation_wrap();
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+  model_resume outcome;
+  bit [31:0] value;
+
+  small_chain_start(32'hFFFF_FFFE, 12, first, entries);
+  if (!first.incomplete()) tb_fail("wrap: the first dump is complete, the test needs a cut");
+  if (psb_model::repeat_on_fault(first) != RP_REPEAT)
+    tb_error("wrap: the model refuses the repeat dump at 0xFFFFFFFF");
+  power_return();
+  u_pmic.power_fail(2'b01);
+  wait_sealed(600000, 0, "wrap G + 1");
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  check_chain_dump(second, "wrap G + 1");
+  if (second.generation != 32'hFFFF_FFFF || second.link_generation.size() != 2)
+    tb_error($sformatf("wrap: the model gives generation %h with %0d links", second.generation,
+                       second.link_generation.size()));
+  u_apb.expect_read(REG_DUMP_GENERATION, 32'hFFFF_FFFF);
+  if (!second.incomplete()) tb_fail("wrap: G + 1 is complete, the test needs a cut");
+
+  // the refusal: an event, no pages, and the chain as sealed
+  if (psb_model::repeat_on_fault(second) != RP_REFUSED)
+    tb_error("wrap: the model starts a dump after 0xFFFFFFFF");
+  drain_log_quiet();
+  power_return();
+  u_pmic.power_fail(2'b01);
+  wait_event_count(EV_REPEAT_REFUSED, 1, 200000, "wrap");
+  wait_cycles(20000);
+  u_apb.expect_read(REG_STATUS, MODE_SEALED, 32'hF);
+  expect_event_count(EV_REPEAT_DUMP, 1, "wrap");
+  expect_incomplete(1, "wrap after the refusal");
+  check_dump_registers(second);
+  expect_refused_logged(MODE_SEALED, "wrap");
+  expect_no_pages(0, "wrap");
+
+  // a second refused fault, from IDLE after RELEASE, where flush events
+  // stay open because no dump starts
+  power_return();
+  release_block();
+  reopen_checks();
+  u_host.open = 0;
+  u_pmic.power_fail(2'b01);
+  wait_event_count(EV_REPEAT_REFUSED, 2, 200000, "wrap from IDLE");
+  wait_cycles(2000);
+  u_apb.expect_read(REG_STATUS, MODE_IDLE, 32'hF);
+  expect_event_count(EV_REPEAT_DUMP, 1, "wrap from IDLE");
+
+  // resume takes the chain of both links
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_model(scan, 1, outcome);
+  check_resumed_entries(second, outcome, "wrap resume");
+  u_apb.expect_read(REG_RESUME_NEWEST, 32'hFFFF_FFFF);
+
+  // ARM takes 0xFFFFFFFF for a first dump, and that dump cannot be extended
+  small_chain_start(32'hFFFF_FFFF, 12, first, entries);
+  if (!first.incomplete()) tb_fail("wrap first: the dump is complete, the test needs a cut");
+  if (psb_model::repeat_on_fault(first) != RP_REFUSED)
+    tb_error("wrap first: the model starts a dump after 0xFFFFFFFF");
+  drain_log_quiet();
+  power_return();
+  u_pmic.power_fail(2'b01);
+  wait_event_count(EV_REPEAT_REFUSED, 1, 200000, "wrap first");
+  wait_cycles(20000);
+  u_apb.expect_read(REG_STATUS, MODE_SEALED, 32'hF);
+  expect_event_count(EV_REPEAT_DUMP, 0, "wrap first");
+  check_dump_registers(first);
+  expect_refused_logged(MODE_SEALED, "wrap first");
+  u_apb.read(REG_DUMP_GENERATION, value);
+  $display("[%0d] wrap: first dump %h sealed, its repeat dump refused", cycle, value);
+  scan.delete();
+  pool_scan(scan);
+  restart_for_resume(scan);
+  resume_model(scan, 1, outcome);
+  check_resumed_entries(first, outcome, "wrap first resume");
+endtask

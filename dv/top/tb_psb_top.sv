@@ -650,6 +650,7 @@ module tb_psb_top;
       "repeat_chain",
       "repeat_recharged",
       "repeat_cases",
+      "generation_wrap",
       "repeat_cut",
       "tag_pages",
       "large_tag_pages",
@@ -756,6 +757,7 @@ module tb_psb_top;
   `PSB_TEST(repeat_chain)
   `PSB_TEST(repeat_recharged)
   `PSB_TEST(repeat_cases)
+  `PSB_TEST(generation_wrap)
   `PSB_TEST(repeat_cut)
   `PSB_TEST(tag_pages)
   `PSB_TEST(large_tag_pages)

@@ -25,7 +25,7 @@ TOP_SMALL_TESTS := smoke_dump one_channel all_classes dram_error two_dumps fence
 TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump resume_failed_copy \
 	resume_stop resume_unplaced
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
-TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages repeat_chain repeat_recharged
+TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages repeat_chain repeat_recharged generation_wrap
 TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump \
 	large_read_turns large_resume_copies large_resume_stop large_resume_reset
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
@@ -221,6 +221,9 @@ top-repeat_cut: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-tag_pages: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,tag_pages,small,38,+timeout=4000000)
+
+top-generation_wrap: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,generation_wrap,small,41,+timeout=8000000)
 
 top-large_tag_pages: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_tag_pages,large,39,+timeout=6000000)
