@@ -160,7 +160,8 @@ Here the wrapper plays seq and fq itself, and free inputs only choose when
 things happen. It sends ``CK_START``, distinct entry records,
 ``CK_DRAIN_END`` once the last record has been taken, ``CK_JOURNAL``, an
 optional ``CK_JOURNAL_CUT`` before ``o_journal_done``, and ``CK_SEAL`` after
-it. The next ``CK_START`` waits for ``o_sealed`` or ``o_seal_failed``. The
+it. ``i_journal_stop`` rises with the cut and stays high until the next
+``CK_START``, where seq raises it two cycles before the cut. The next ``CK_START`` waits for ``o_sealed`` or ``o_seal_failed``. The
 flash queue holds up to two jobs, completes each one once in any order, and
 completes the seal only after its payload has been streamed. ``i_fq_idle``,
 ``i_free_pages``, the placed flag and poison are free. Reset is held in the

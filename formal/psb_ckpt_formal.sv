@@ -210,6 +210,7 @@ module psb_ckpt_formal
       .i_drain           (in_drain),
       // the harness never aborts a freeze
       .i_freeze_wait     (1'b1),
+      .i_journal_stop    (cut_sent_r),
       .o_ent_done_valid  (ent_done_valid),
       .o_ent_done_count  (ent_done_count),
       .i_rec_valid       (rec_valid_r),

@@ -36,6 +36,7 @@ module psb_ckpt
     output logic       o_incomplete,
     input  logic       i_drain,
     input  logic       i_freeze_wait,
+    input  logic       i_journal_stop,
     output logic       o_ent_done_valid,
     output logic [2:0] o_ent_done_count,
 
@@ -114,6 +115,8 @@ module psb_ckpt
   logic start_go;
   logic journal_go;
   logic cut_go;
+  logic journal_cut;
+  logic journal_left;
   logic repeat_r;
   logic settling;
 
@@ -262,6 +265,10 @@ module psb_ckpt
     end
   end
 
+  // The budget's stop cuts the journal in the expiry cycle, and the cut
+  // command from seq follows a few cycles later.
+  assign journal_cut = cut_go || (i_journal_stop && (phase_r == PH_JOURNAL));
+
   // freeze and the chain
   assign data_end = (phase_r == PH_DRAIN) && (phase_nxt == PH_DRAIN_DONE);
   assign seal_end = (phase_r == PH_SEAL) && (phase_nxt == PH_SEALED);
@@ -359,9 +366,11 @@ module psb_ckpt
       .o_bitmap_pages  (bitmap_pages),
       .i_journal       (phase_r == PH_JOURNAL),
       .i_run           (journal_go),
-      .i_cut           (cut_go),
+      .i_cut           (journal_cut),
+      .i_stop          (i_journal_stop),
       .o_space_cut     (space_cut),
       .o_plan_done     (plan_done),
+      .o_journal_left  (journal_left),
       .o_journal_issued(journal_issued),
       .o_journal_bytes (journal_bytes),
       .o_bitmap_bytes  (bitmap_bytes),
@@ -502,12 +511,12 @@ module psb_ckpt
     if (start_go) phase_nxt = PH_PREP;
   end
 
-  // journal truncation: over 2 MiB, cut by the budget or for space, or a
-  // journal page not placed
+  // journal truncation: over 2 MiB, a journal page left out by the budget
+  // or for space, or a journal page not placed
   always_comb begin
     trunc_nxt = trunc_r;
     if (phase_r == PH_CLEAR && phase_nxt == PH_DRAIN && snap_trunc) trunc_nxt = 1'b1;
-    if (cut_go || space_cut) trunc_nxt = 1'b1;
+    if ((journal_cut && journal_left) || space_cut) trunc_nxt = 1'b1;
     if (record_valid && !record_placed && record_type == PT_JOURNAL) trunc_nxt = 1'b1;
   end
 

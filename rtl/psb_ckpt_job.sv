@@ -50,8 +50,10 @@ module psb_ckpt_job
     input  logic              i_journal,
     input  logic              i_run,
     input  logic              i_cut,
+    input  logic              i_stop,
     output logic              o_space_cut,
     output logic              o_plan_done,
+    output logic              o_journal_left,
     output logic [PLAN_W-1:0] o_journal_issued,
     output logic [      31:0] o_journal_bytes,
     output logic [      31:0] o_bitmap_bytes,
@@ -127,8 +129,9 @@ module psb_ckpt_job
   assign o_data_issue = page_try && space_ok;
   assign o_data_drop = page_try && !space_ok;
 
+  // An expired budget stops journal pages in its own cycle, before the cut
   assign plan_journal = i_journal && plan_valid && (plan_type == PT_JOURNAL) && !job_valid_r &&
-      (cool_r == '0);
+      (cool_r == '0) && !i_stop;
   assign journal_room = i_free_pages > SEQ_CNT_W'(i_after_journal);
   assign o_space_cut = plan_journal && !journal_room;
   assign plan_take = i_journal && plan_valid && !job_valid_r &&
@@ -154,6 +157,7 @@ module psb_ckpt_job
       .o_page_len      (plan_len),
       .o_page_src      (plan_src),
       .o_done          (o_plan_done),
+      .o_journal_left  (o_journal_left),
       .o_journal_issued(o_journal_issued),
       .o_journal_bytes (o_journal_bytes),
       .o_bitmap_bytes  (o_bitmap_bytes)

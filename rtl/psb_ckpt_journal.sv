@@ -35,6 +35,7 @@ module psb_ckpt_journal
     output logic       [31:0] o_page_len,
     output logic       [31:0] o_page_src,
     output logic              o_done,
+    output logic              o_journal_left,
 
     // what went out, for the seal
     output logic [PLAN_W-1:0] o_journal_issued,
@@ -144,6 +145,7 @@ module psb_ckpt_journal
   end
 
   assign o_done = (run_state_r == RUN_DONE);
+  assign o_journal_left = (run_state_r == RUN_JOURNAL) || (run_state_r == RUN_ADVANCE);
   assign o_journal_issued = journal_issued_r;
   assign o_journal_bytes = journal_bytes_r;
   assign o_bitmap_bytes = bitmap_bytes_r;

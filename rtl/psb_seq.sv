@@ -73,6 +73,7 @@ module psb_seq
     input  logic                     i_ck_started,
     input  logic                     i_ck_refused,
     output logic                     o_ck_freeze_wait,
+    output logic                     o_journal_stop,
     input  logic                     i_ck_journal_done,
     input  logic                     i_ck_sealed,
     input  logic                     i_ck_seal_failed,
@@ -319,10 +320,6 @@ module psb_seq
       end
 
       MODE_DRAIN: begin
-        if (expired_r && !timeout_logged_r) begin
-          timeout_logged_nxt = 1'b1;
-          events_nxt[EV_DRAIN_TIMEOUT] = 1'b1;
-        end
         unique case (step_r)
           STEP_WALK: begin
             if (drain_done) begin
@@ -348,14 +345,19 @@ module psb_seq
           end
           default: step_nxt = STEP_WALK;
         endcase
+        if (expired_r && !timeout_logged_r && (mode_nxt == MODE_DRAIN)) begin
+          timeout_logged_nxt = 1'b1;
+          events_nxt[EV_DRAIN_TIMEOUT] = 1'b1;
+        end
         if (rec_cut) begin
           events_nxt[EV_CLASS_CUT] = 1'b1;
         end
       end
 
-      // The cut goes out after CK_JOURNAL has been taken and only while the
-      // journal is still running. journal_cut_r marks that the timeout has
-      // been handled, whether or not the cut was still needed.
+      // The expiry stops journal pages at once through o_journal_stop. The
+      // cut command that follows moves ckpt past the journal, and only once
+      // it has gone out may the mode move on. journal_cut_r marks that the
+      // timeout has been handled, whether or not the cut was still needed.
       MODE_JOURNAL: begin
         if (i_ck_journal_done) begin
           journal_done_nxt = 1'b1;
@@ -371,7 +373,8 @@ module psb_seq
             ck_cmd_nxt   = CK_JOURNAL_CUT;
           end
         end
-        if (journal_done_r && !ck_valid_r && (journal_cut_r || !timeout_logged_r)) begin
+        if ((journal_done_r || i_ck_journal_done) && !ck_valid_r &&
+            (journal_cut_r || !timeout_logged_r)) begin
           mode_nxt     = MODE_SEAL;
           step_nxt     = STEP_NONE;
           ck_valid_nxt = 1'b1;
@@ -380,7 +383,7 @@ module psb_seq
       end
 
       MODE_SEAL: begin
-        if (expired_r && !timeout_logged_r) begin
+        if (expired_r && !timeout_logged_r && !seal_end) begin
           timeout_logged_nxt = 1'b1;
           events_nxt[EV_SEAL_TIMEOUT] = 1'b1;
         end
@@ -540,6 +543,7 @@ module psb_seq
   assign o_ck_cmd         = ck_cmd_r;
   assign o_ck_repeat      = ck_repeat_r;
   assign o_ck_freeze_wait = freeze_wait;
+  assign o_journal_stop   = (mode_r == MODE_JOURNAL) && expired_r;
 
   // -------------------------------------------------------------------------
   // Class walk, record stage and energy rule

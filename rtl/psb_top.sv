@@ -178,6 +178,7 @@ module psb_top
   logic        [  SEQ_CNT_W-1:0]                  ck_pages;
   logic                                           ck_refused;
   logic                                           ck_freeze_wait;
+  logic                                           journal_stop;
   logic                                           ck_chain_full;
   logic        [      GEN_W-1:0]                  ck_dump_generation;
   logic        [ APB_DATA_W-1:0]                  ck_dump_links;
@@ -359,6 +360,7 @@ module psb_top
       .i_ck_started       (ck_started),
       .i_ck_refused       (ck_refused),
       .o_ck_freeze_wait   (ck_freeze_wait),
+      .o_journal_stop     (journal_stop),
       .i_ck_journal_done  (ck_journal_done),
       .i_ck_sealed        (ck_sealed),
       .i_ck_seal_failed   (ck_seal_failed),
@@ -462,6 +464,7 @@ module psb_top
       .o_incomplete      (ck_incomplete),
       .i_drain           (mode_drain),
       .i_freeze_wait     (ck_freeze_wait),
+      .i_journal_stop    (journal_stop),
       .o_ent_done_valid  (ck_ent_done_valid),
       .o_ent_done_count  (ck_ent_done_count),
       .i_rec_valid       (rec_valid),

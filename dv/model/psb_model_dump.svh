@@ -332,6 +332,34 @@
       return (longint'(dump.cut_class) << 16) | longint'(dump.cut_entry);
     endfunction
 
+    // Phase budgets. Cycle 0 is the first cycle of the phase. A phase whose
+    // own end falls in cycle last times out under a budget of B only when
+    // last is past B, and the time-out pulses in cycle B + 1.
+    static function bit budget_times_out(longint budget, longint last);
+      return last > budget;
+    endfunction
+
+    static function longint budget_pulse(longint budget);
+      return budget + 1;
+    endfunction
+
+    // JOURNAL_TIMEOUT argument after a cut in the journal pages, and that of
+    // the JOURNAL_TRUNC beside it: the sequence number of the first bitmap
+    // or tag page
+    static function int journal_cut_arg(model_dump dump);
+      return dump.data_end + dump.journal_pages;
+    endfunction
+
+    // JOURNAL_TRUNC comes from the budget only when the budget left out a
+    // journal page of a journal that nothing had truncated before
+    static function bit journal_trunc_from_budget(model_cfg_t cfg, model_dump dump);
+      bit [31:0] start;
+      bit [31:0] length;
+      bit by_size;
+      journal_tail(cfg, start, length, by_size);
+      return dump.journal_expired && !by_size;
+    endfunction
+
     // Journal pages that a dump would issue with no JOURNAL budget
     static function int journal_pages_of(model_cfg_t cfg);
       bit [31:0] start;

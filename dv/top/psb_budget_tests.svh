@@ -165,17 +165,16 @@ function automatic void budget_log_codes(string label, irq_target_t targets[$], 
   end
 endfunction
 
-// Where the specification does not fix the cycle of an expiry, the run only
-// has to end within a cycle of the budget, and the distance is printed
+// A time-out pulses in cycle B + 1 of its phase, counted from 0
 function automatic void budget_length(string label, string what, longint unsigned from,
                                       longint unsigned till, int budget);
   longint offset;
   offset = longint'(till) - longint'(from);
-  $display("[%0d] %s: %s %0d cycles after the phase began, budget %0d", cycle, label, what, offset,
+  $display("[%0d] %s: %s in cycle %0d of the phase, budget %0d", cycle, label, what, offset,
            budget);
-  if (offset < budget - 1 || offset > budget + 1)
-    tb_error($sformatf("%s: %s %0d cycles after the phase began, budget %0d", label, what, offset,
-                       budget));
+  if (offset != psb_model::budget_pulse(budget))
+    tb_error($sformatf("%s: %s in cycle %0d of the phase, expected %0d for a budget of %0d", label,
+                       what, offset, psb_model::budget_pulse(budget), budget));
 endfunction
 
 // Seal, registers, log and interrupt of a sealed run against the model
@@ -231,7 +230,7 @@ endtask
 // SHED_MASK 0x0F, domains 0 and 1 acknowledging after delay_low cycles
 // and 2 and 3 after delay_high (negative for never). When the budget ends
 // SHED, SHED_TIMEOUT logs QUIESCE with the domains still open, and the
-// dump is complete. With want 2 the time-out is allowed but not needed.
+// dump is complete. want says whether the time-out must be logged.
 task automatic shed_budget_run(string label, bit [31:0] generation, int budget, int delay_low,
                                int delay_high, int want, bit resume,
                                output longint unsigned length, output bit expired);
@@ -281,6 +280,7 @@ task automatic shed_budget_run(string label, bit [31:0] generation, int budget, 
   $display("[%0d] %s: SHED lasted %0d cycles, budget %0d, time-out %s", cycle, label, length,
            budget, expired ? "logged" : "not logged");
   if (want == 0 && expired) tb_error($sformatf("%s: SHED_TIMEOUT logged", label));
+  if (want == 1 && !expired) tb_error($sformatf("%s: no SHED_TIMEOUT", label));
   if (expired) begin
     if (pulse != quiesce_at)
       tb_error($sformatf("%s: SHED_TIMEOUT in cycle %0d, QUIESCE entered in %0d", label, pulse,
@@ -339,6 +339,7 @@ task automatic quiesce_budget_run(string label, bit [31:0] generation, int budge
   $display("[%0d] %s: acknowledgment %0d cycles into QUIESCE, budget %0d, time-out %s", cycle,
            label, ack_offset, budget, expired ? "logged" : "not logged");
   if (want == 0 && expired) tb_error($sformatf("%s: QUIESCE_TIMEOUT logged", label));
+  if (want == 1 && !expired) tb_error($sformatf("%s: no QUIESCE_TIMEOUT", label));
   if (expired) begin
     if (entry.mode != MODE_QUIESCE || entry.arg != 0)
       tb_error($sformatf("%s: QUIESCE_TIMEOUT logged as %s", label, entry_text(entry)));
@@ -363,9 +364,9 @@ endtask
 // room for all of them. A budget of zero keeps the reset value. The cut
 // is read from the seal and handed to the model. Whenever an entry was
 // skipped, DRAIN_TIMEOUT and a class cut at the first skipped entry must
-// be logged. With want 2 the run may end either way. With return_at
-// nonzero the power comes back that many cycles after DRAIN began, which
-// only logs.
+// be logged. With want 2 the caller checks the outcome from expiry. With
+// return_at nonzero the power comes back that many cycles after DRAIN
+// began, which only logs.
 task automatic drain_budget_run(string label, bit [31:0] generation, int count, int budget,
                                 int want, bit resume, longint unsigned return_at,
                                 output longint unsigned length, output int cut,
@@ -434,10 +435,11 @@ task automatic drain_budget_run(string label, bit [31:0] generation, int count, 
     tb_error($sformatf("%s: entries skipped with no DRAIN_TIMEOUT", label));
   if (expired) begin
     budget_length(label, "DRAIN_TIMEOUT", drain_at, pulse, budget);
-    // an expiry decided in the last cycle of DRAIN pulses with JOURNAL
-    if (entry.mode != ((pulse == drain_at + length) ? MODE_JOURNAL : MODE_DRAIN))
-      tb_error($sformatf("%s: DRAIN_TIMEOUT logged in mode %0d in cycle %0d of DRAIN", label,
-                         entry.mode, pulse - drain_at));
+    // a DRAIN that ends in the expiry cycle logs nothing, so the pulse
+    // always falls inside DRAIN
+    if (entry.mode != MODE_DRAIN || pulse >= drain_at + length)
+      tb_error($sformatf("%s: DRAIN_TIMEOUT logged in mode %0d in cycle %0d of a %0d-cycle DRAIN",
+                         label, entry.mode, pulse - drain_at, length));
     if (entry.arg > data_pages)
       tb_error($sformatf("%s: DRAIN_TIMEOUT with %0d pages issued, the dump has %0d data pages",
                          label, entry.arg, data_pages));
@@ -505,6 +507,7 @@ task automatic journal_budget_run(string label, bit [31:0] generation, int budge
   log_record_t entry;
   int allowed[$];
   int pages;
+  int truncs;
   bit expired;
 
   dump_knobs();
@@ -539,24 +542,56 @@ task automatic journal_budget_run(string label, bit [31:0] generation, int budge
            cycle, label, length, budget, issued, pages, expired ? "logged" : "not logged");
   if (want == 0 && (expired || issued < pages))
     tb_error($sformatf("%s: %0d of %0d journal pages without an expiry", label, issued, pages));
+  if (want == 1 && !expired) tb_error($sformatf("%s: no JOURNAL_TIMEOUT", label));
   if (issued < pages && !expired)
     tb_error($sformatf("%s: journal cut with no JOURNAL_TIMEOUT", label));
   if (expired) begin
     budget_length(label, "JOURNAL_TIMEOUT", journal_at, pulse, budget);
-    if (entry.arg != dump.data_end + issued && entry.arg + 1 != dump.data_end + issued)
-      tb_error($sformatf("%s: JOURNAL_TIMEOUT with %0d pages issued, %0d data and %0d journal pages",
-                         label, entry.arg, dump.data_end, issued));
+    if (entry.mode != MODE_JOURNAL)
+      tb_error($sformatf("%s: JOURNAL_TIMEOUT logged in mode %0d", label, entry.mode));
+
+    // A cut in the journal pages carries the first bitmap or tag page.
+    // After the last journal page only the range of the pages is known.
+    if (issued < pages && entry.arg != psb_model::journal_cut_arg(dump))
+      tb_error($sformatf("%s: JOURNAL_TIMEOUT argument %0d, the first bitmap or tag page is %0d",
+                         label, entry.arg, psb_model::journal_cut_arg(dump)));
+    if (issued == pages && (entry.arg < psb_model::journal_cut_arg(dump) || entry.arg > dump.n))
+      tb_error($sformatf("%s: JOURNAL_TIMEOUT argument %0d outside %0d to %0d", label, entry.arg,
+                         psb_model::journal_cut_arg(dump), dump.n));
   end
+
+  // JOURNAL_TRUNC only when the expiry left out a journal page
+  truncs = 0;
+  foreach (irq_seen_last[index]) begin
+    if (irq_seen_last[index].code != EV_JOURNAL_TRUNC) continue;
+    truncs++;
+    if (irq_seen_last[index].mode != MODE_JOURNAL ||
+        irq_seen_last[index].arg != psb_model::journal_cut_arg(dump))
+      tb_error($sformatf("%s: %s, expected in JOURNAL with argument %0d", label,
+                         entry_text(irq_seen_last[index]), psb_model::journal_cut_arg(dump)));
+  end
+  $display("[%0d] %s: journal %s, JOURNAL_TRUNC logged %0d times", cycle, label,
+           dump.journal_truncated ? "truncated" : "complete", truncs);
+  if (truncs != (psb_model::journal_trunc_from_budget(cfg, dump) ? 1 : 0))
+    tb_error($sformatf("%s: JOURNAL_TRUNC logged %0d times, %0d of %0d journal pages", label,
+                       truncs, issued, pages));
   if (resume) budget_resume(dump, label);
 endtask
 
+// The second run cuts the journal pages in the middle, and the third lets
+// the budget run out during the tag pages, after the last journal page.
 task automatic test_budget_journal();
   longint unsigned length;
+  longint unsigned natural;
   int issued;
-  journal_budget_run("JOURNAL without expiry", 540, 0, 0, 0, length, issued);
-  journal_budget_run("JOURNAL budget", 541, int'(length / 2), 1, 1, length, issued);
+  journal_budget_run("JOURNAL without expiry", 540, 0, 0, 0, natural, issued);
+  journal_budget_run("JOURNAL budget", 541, int'(natural / 2), 1, 1, length, issued);
   if (issued == 0 || issued >= 8)
     tb_error($sformatf("JOURNAL budget: %0d of 8 journal pages, not cut in the middle", issued));
+  journal_budget_run("JOURNAL budget in the tag pages", 542, int'(natural - natural / 8), 1, 1,
+                     length, issued);
+  if (issued != 8)
+    tb_error($sformatf("JOURNAL budget in the tag pages: %0d of 8 journal pages", issued));
 endtask
 
 // Seal
@@ -632,50 +667,73 @@ endtask
 
 // Edges
 
-// Budgets around the cycle in which SHED, QUIESCE and DRAIN end on their
-// own. Two cycles or more below it the time-out must be logged, and two
-// or more above it must not. In between the specification leaves it open,
-// so the run is only checked for a consistent outcome.
+// Budgets around the cycle in which SHED, QUIESCE, DRAIN and JOURNAL end on
+// their own. The model gives the outcome: a time-out only when the phase's
+// own end falls after cycle B, and then in cycle B + 1.
 task automatic test_budget_edges();
   longint unsigned length;
   longint unsigned offset;
   longint unsigned expiry;
   longint unsigned returned;
   bit expired;
+  bit want;
   int cut;
+  int issued;
   int natural;
 
-  // SHED: every domain acknowledges 40 cycles after its request
+  // SHED: every domain acknowledges 40 cycles after its request, and the
+  // last cycle of SHED is the one with the acknowledgments
   shed_budget_run("SHED on its own", 560, 65536, 40, 40, 0, 0, length, expired);
   natural = int'(length);
   for (int delta = -2; delta <= 2; delta++) begin
     string label;
     label = $sformatf("SHED budget %0d, natural end plus %0d", natural + delta, delta);
-    shed_budget_run(label, 561 + delta + 2, natural + delta, 40, 40,
-                    (delta <= -2) ? 1 : (delta >= 2) ? 0 : 2, 0, length, expired);
+    want = psb_model::budget_times_out(natural + delta, natural - 1);
+    shed_budget_run(label, 561 + delta + 2, natural + delta, 40, 40, want, 0, length, expired);
     if (length > natural) tb_error($sformatf("%s: SHED lasted %0d cycles", label, length));
   end
 
-  // QUIESCE: the acknowledgment comes 50 cycles after the request
+  // QUIESCE: the acknowledgment comes 50 cycles after the request, and the
+  // wait ends in the cycle it is first high
   quiesce_budget_run("QUIESCE on its own", 570, 65536, 50, 0, 0, offset, expired);
   natural = int'(offset);
   for (int delta = -2; delta <= 2; delta++) begin
+    want = psb_model::budget_times_out(natural + delta, natural);
     quiesce_budget_run($sformatf("QUIESCE budget %0d, acknowledgment plus %0d", natural + delta, delta),
-                       571 + delta + 2, natural + delta, 50,
-                       (delta <= -2) ? 1 : (delta >= 2) ? 0 : 2, 0, offset, expired);
+                       571 + delta + 2, natural + delta, 50, want, 0, offset, expired);
   end
 
   // DRAIN: fixed DRAM latency and no idle cycles in the models, so that
-  // the runs come close to the measured end
+  // the runs come close to the measured end. Two cycles short the walk has
+  // passed every entry, so the time-out is logged with nothing skipped.
   backpressure(0);
   dram_latency_min = 60;
   dram_latency_max = 60;
   flash_prog_jitter = 0;
   drain_budget_run("DRAIN on its own", 580, 40, 0, 0, 0, 0, length, cut, expiry, returned);
   natural = int'(length);
-  for (int delta = -1; delta <= 1; delta++) begin
-    drain_budget_run($sformatf("DRAIN budget %0d, natural end plus %0d", natural + delta, delta),
-                     581 + delta + 1, 40, natural + delta, 2, 0, 0, length, cut, expiry, returned);
+  for (int delta = -2; delta <= 1; delta++) begin
+    string label;
+    label = $sformatf("DRAIN budget %0d, natural end plus %0d", natural + delta, delta);
+    want = psb_model::budget_times_out(natural + delta, natural - 1);
+    drain_budget_run(label, 581 + delta + 2, 40, natural + delta, 2, 0, 0, length, cut, expiry,
+                     returned);
+    if ((expiry != 0) != want)
+      tb_error($sformatf("%s: DRAIN_TIMEOUT %s", label, want ? "not logged" : "logged"));
+    if (cut != 40) tb_error($sformatf("%s: %0d of 40 entries dumped", label, cut));
+  end
+
+  // JOURNAL: the same models. Two cycles short every page has been issued,
+  // so the time-out leaves the journal complete.
+  journal_budget_run("JOURNAL on its own", 590, 0, 0, 0, length, issued);
+  natural = int'(length);
+  for (int delta = -2; delta <= 0; delta++) begin
+    want = psb_model::budget_times_out(natural + delta, natural - 1);
+    journal_budget_run($sformatf("JOURNAL budget %0d, natural end plus %0d", natural + delta, delta),
+                       591 + delta + 2, natural + delta, want, 0, length, issued);
+    if (issued != 8)
+      tb_error($sformatf("JOURNAL budget, natural end plus %0d: %0d of 8 journal pages", delta,
+                         issued));
   end
 endtask
 
