@@ -38,8 +38,10 @@ module psb_dram_bfm
   burst_t bursts[1<<AXI_ID_W][$];
   int outstanding;
 
-  // DRAM is not reset with the block, so reads accepted before a reset
-  // still return their beats after it
+  // Reads accepted before a reset still return their beats shortly after
+  // it, which the block drops while no read of its own is out on their ID.
+  // A new read on an ID that still owes old beats means the SoC did not
+  // clear the read path with the reset, and is reported as an error.
   int stale_bursts;
   int stale_beats_taken;
   longint unsigned stale_first_taken;
@@ -157,7 +159,7 @@ module psb_dram_bfm
         foreach (bursts[i_arid][index])
         if (bursts[i_arid][index].stale) begin
           tb_error($sformatf(
-                   "read on ID %0d accepted while bursts from before the reset are still due on it",
+                   "read on ID %0d accepted while bursts from before the reset still owe beats on it",
                    i_arid));
           break;
         end

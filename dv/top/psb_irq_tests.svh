@@ -822,6 +822,8 @@ task automatic test_reset_stale_reads();
            stale_reads, either(held, "waiting", "not waiting"));
   if (stale_reads == 0) tb_error("no read was out at the reset");
   if (!held) tb_error("no beat was waiting when the reset ended");
+  u_dram.ar_records.delete();
+  u_dram.ar_record_on = 1;
 
   // every beat of the old reads taken and dropped
   start = cycle;
@@ -867,6 +869,18 @@ task automatic test_reset_stale_reads();
   wait_cycles(80);
   check_against_model(entries, dump);
   if (dump.poisoned != 0) tb_error("the model poisons an entry, the test meant none");
+
+  // the first read after the reset, which the DRAM model only accepts once
+  // the old beats on its ID are gone, comes after the sweep
+  u_dram.ar_record_on = 0;
+  if (u_dram.ar_records.size() == 0) tb_error("no read recorded after the reset");
+  else begin
+    $display("[%0d] first read after the reset in cycle %0d, %0d cycles after it ended", cycle,
+             u_dram.ar_records[0].cycle, u_dram.ar_records[0].cycle - reset_end_cycle);
+    if (u_dram.ar_records[0].cycle <= reset_end_cycle + ENTRIES)
+      tb_error($sformatf("read issued %0d cycles after the reset, within the sweep of %0d",
+                         u_dram.ar_records[0].cycle - reset_end_cycle, ENTRIES));
+  end
 
   // FAULT and SEALED only
   expect_event(expect_list, EV_FAULT, MODE_ARMED, 4'hF, dump_energy);
