@@ -563,3 +563,70 @@ Budgets and generations
      - top ``budget_journal`` (cut in the journal and in the tag pages),
        ``budget_edges``
      - pending
+   * - 47
+     - Holding the block's reset until the old reads have returned cannot
+       work, because RREADY is low in reset and the beats are never taken.
+     - high
+     - The option is gone. The SoC resets the read path with the block or
+       delivers every old beat within ``ENTRIES`` cycles after the reset,
+       before the block can issue a read, and the block drops those beats.
+     - top ``reset_stale_reads`` (DRAM model left running across the reset,
+       first new read after the sweep)
+     - pending
+   * - 48
+     - The DRAIN expiry row skipped every entry decided after the expiry,
+       inherited ones included, against the inheritance rule, so a repeat
+       dump would mark persisted entries skipped.
+     - high
+     - Only entries that are not inherited are skipped for the budget. The
+       design already kept inherited codes, so only the text changed.
+     - none: no test lets the DRAIN budget expire while a repeat dump
+       walks inherited entries
+     - open
+   * - 49
+     - An entry decided in the expiry cycle of a DRAIN that could end in
+       that cycle had two outcomes, one of them circular.
+     - medium
+     - The budget skips entries from cycle B + 1, when DRAIN is known not
+       to have ended in cycle B, and the energy rule says the same.
+     - top ``budget_edges`` (DRAIN two and one cycles short),
+       ``budget_drain``, ``large_budget_drain``
+     - pending
+   * - 50
+     - A DRAIN expiry after an energy cut could read as a second class cut.
+     - medium
+     - The expiry adds a class cut only when the dump was not cut before,
+       as the design did.
+     - top ``budget_drain``, ``energy``
+     - pending
+   * - 51
+     - The cycle of a budget's ``JOURNAL_TRUNC`` and whether a bitmap page
+       could go out in the expiry cycle were open, so its argument and the
+       log order were not fixed. A JOURNAL budget of a cycle or two expired
+       before ckpt had started the journal and logged the truncation later.
+     - medium
+     - No journal, bitmap or tag page is issued in the expiry cycle, and
+       ``JOURNAL_TRUNC`` pulses with ``JOURNAL_TIMEOUT`` in cycle B + 1, also
+       when the journal has not started yet.
+     - top ``budget_journal``, ``log_irq`` (JOURNAL budget of one cycle)
+     - pending
+   * - 52
+     - After a dump with generation 0xFFFFFFFF no ARM can succeed, the
+       refusal code was unclear, and the advice to keep three generations
+       free forgot that a replacing link also takes one.
+     - medium
+     - Generations do not wrap. ARM is then refused with ``BAD_CONFIG``,
+       which now names the generation check, firmware recovers by erasing
+       the dump area and resetting the block, and the advice is gone.
+     - top ``generation_wrap`` (ARM refused after the dump at 0xFFFFFFFF)
+     - pending
+   * - 53
+     - A phase aborted by a power return before its budget ran out would
+       still time out on a literal reading, and an abort in the expiry cycle
+       had two logged modes.
+     - low
+     - An abort before cycle B logs no time-out, and one in cycle B logs it
+       with the mode the abort returns to, as the design did.
+     - top ``budget_return`` (returns one cycle apart around the SHED
+       expiry)
+     - pending

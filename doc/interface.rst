@@ -50,10 +50,11 @@ The DRAM read path has a similar requirement. ARID is the lane number, so
 after a reset the block issues its reads on the same IDs as before, and a
 beat of a read from before the reset would be taken as data of the new one.
 A reset of the block alone therefore requires the SoC either to reset the
-interconnect's read path for the block together with it, or to hold
-``i_rst_n`` low until every read that the block has issued (at most 16) has
-returned all its beats. What the block does with beats that still arrive
-after the reset is given under the DRAM port below.
+interconnect's read path for the block together with it, or to deliver
+every remaining beat of the reads issued before the reset (at most 16
+reads) within ``ENTRIES`` cycles after the reset ends. Holding ``i_rst_n``
+low until the reads have returned does not work, because ``o_axi_rready``
+is low in reset and the beats cannot be taken.
 
 Port summary
 ------------
@@ -101,14 +102,14 @@ high, the reads alternate between the lanes for 16 reads, starting with that
 ARID, which reserves both buffers. After that the order follows the units as
 they are freed.
 
-R beats whose RID has no read outstanding are dropped. They poison nothing
-and log no ``DRAM_ERROR``. Such beats can only be left over from reads issued
-before a reset. The block issues no read until a dump enters DRAIN, which is
-more than ``ENTRIES`` cycles after a reset because ARM waits for the wcq
-sweep, so an interconnect that still returns old beats shortly after the
-reset ends does no harm. A beat of a read from before the reset that arrives
-after the block has issued a new read on the same ARID is outside this
-specification, which is why the reset requirement above exists.
+R beats whose RID has no read outstanding are dropped, with RREADY high as
+always. They poison nothing and log no ``DRAM_ERROR``. Such beats can only
+be left over from reads issued before a reset. The block issues no read
+until a dump enters DRAIN, which is more than ``ENTRIES`` cycles after a
+reset because ARM waits for the wcq sweep, so the old beats that the reset
+requirement above allows are all dropped. A beat of a read from before the
+reset that arrives after the block has issued a new read on the same ARID
+is outside this specification.
 
 Flash channels
 ~~~~~~~~~~~~~~
@@ -441,12 +442,15 @@ SHED, QUIESCE, DRAIN, JOURNAL and SEAL each have a budget of B cycles
 (``SHED_BUDGET`` to ``SEAL_BUDGET``), and FENCE has none. We number the
 cycles of a phase from 0, the first cycle in which ``STATUS.MODE`` shows it,
 which is also the first cycle of ``o_shed_req`` in SHED and of
-``o_quiesce_req`` in QUIESCE. The budget
-*expires* in cycle B. A phase that ends on its own in cycle B or earlier
-logs no time-out. Otherwise its time-out event pulses in cycle B + 1, once,
-and the phase goes on as the table says. A phase *ends on its own* in the
-cycle that decides its end, and QUIESCE in the cycle that ends its wait for
-the acknowledgment:
+``o_quiesce_req`` in QUIESCE. The budget *expires* in cycle B. A phase that
+ends on its own in cycle B or earlier logs no time-out, and neither does one
+that a power return aborts before cycle B. Otherwise its time-out event
+pulses in cycle B + 1, once, and the phase goes on as the table says. A
+return that aborts SHED or QUIESCE in cycle B leaves the time-out logged
+with the mode the abort returns to, as for every sequencer event decided in
+the abort cycle (see Event log in the register map). A phase *ends on its own* in the cycle
+that decides its end, and QUIESCE in the cycle that ends its wait for the
+acknowledgment:
 
 ========= ================================== ==================================================
 Phase     Ends on its own in the cycle       At the expiry
@@ -456,9 +460,10 @@ SHED      in which every requested domain's  SHED ends in cycle B, so ``SHED_TIM
 QUIESCE   in which ``i_quiesce_ack`` is high the wait for the acknowledgment ends in cycle B and
                                              ``QUIESCE_TIMEOUT`` logs QUIESCE. The wait for the
                                              pipelines that follows has no budget
-DRAIN     that is its last one               every entry decided from cycle B on is skipped,
-                                             with a class cut at the first of them, and
-                                             ``DRAIN_TIMEOUT`` logs DRAIN
+DRAIN     that is its last one               every entry decided from cycle B + 1 on is
+                                             skipped unless it is inherited, with a class
+                                             cut at the first of them unless the dump was
+                                             cut before, and ``DRAIN_TIMEOUT`` logs DRAIN
 JOURNAL   that is its last one               no journal page is issued from cycle B on. The
                                              bitmap and tag pages still are, and
                                              ``JOURNAL_TIMEOUT`` logs JOURNAL
@@ -469,21 +474,26 @@ For example, with ``SHED_BUDGET`` = 300 and SHED showing from cycle 1,000, an
 acknowledgment that completes the requested set in cycle 1,300 ends SHED
 without a time-out, and QUIESCE starts in cycle 1,301. If the last
 acknowledgment comes in cycle 1,301 instead, ``SHED_TIMEOUT`` pulses in
-1,301 with the mode already QUIESCE. A DRAIN whose last cycle is cycle B
-logs no time-out and skips nothing, while one that lasts a cycle longer logs
-``DRAIN_TIMEOUT`` in its last cycle, even when the walk had already passed
-every entry. Which entry is the first one decided in cycle B depends on the
-record pipeline, so tests read the cut from the seal.
+1,301 with the mode already QUIESCE. DRAIN skips for its budget only from
+cycle B + 1, once it is known not to have ended in cycle B, so a DRAIN whose
+last cycle is cycle B logs no time-out and skips nothing. One that lasts a
+cycle longer logs ``DRAIN_TIMEOUT`` in its last cycle, even when the walk
+had already passed every entry. Which entry is the first one decided in
+cycle B + 1 depends on the record pipeline, so tests read the cut from the
+seal.
 
 A JOURNAL budget that expires while journal pages are still to be issued
-cuts the journal. The journal is marked truncated, and ``JOURNAL_TRUNC`` is
-logged unless an earlier cause had already truncated it. Both events carry
-the same ``DUMP_PAGES``. Because no journal page is issued in cycle B or
-later, this is the sequence number that the dump's first bitmap or tag page
-gets (9 in a first dump of 4 data pages and 5 journal pages). When every
-journal page had been issued before cycle B and only bitmap or tag pages
-remained, the time-out is still logged, but the journal is complete, nothing
-is marked truncated and no ``JOURNAL_TRUNC`` is logged.
+cuts the journal. No journal, bitmap or tag page is issued in cycle B, and
+no journal page after it. The journal is marked truncated, and unless an
+earlier cause had already truncated it, ``JOURNAL_TRUNC`` pulses in cycle
+B + 1 together with ``JOURNAL_TIMEOUT``, so the log holds the time-out first,
+both with the same timestamp. Both carry ``DUMP_PAGES`` of cycle B + 1. Once
+the data pages have all been issued, which takes only the first few cycles
+of JOURNAL, that is the sequence number that the dump's first bitmap or tag
+page gets (9 in a first dump of 4 data pages and 5 journal pages). When
+every journal page had been issued before cycle B and only bitmap or tag
+pages remained, the time-out is still logged, but the journal is complete,
+nothing is marked truncated and no ``JOURNAL_TRUNC`` is logged.
 
 Energy rule
 ~~~~~~~~~~~
@@ -497,11 +507,13 @@ decided one at a time in drain order. With ``F`` the energy of entries
 marked dump whose pages have not completed, an entry is dumped when
 ``B >= e`` and ``E_now - R - F >= e``
 (computed without wrap, negative meaning fail) and no earlier entry of this
-dump was skipped for energy and the DRAIN budget has not expired. A dumped
+dump was skipped for energy and it is not decided after the DRAIN budget
+has run out (from cycle B + 1 of DRAIN, see Phase budgets). A dumped
 entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``. The first entry that
 fails cuts the dump (class-cut event): it and every later entry, in its class
 and all later classes, are marked skip. ``ENERGY_PER_ENTRY = 0`` disables the
-energy rule, so every entry is dumped whatever the estimate. If the estimate
+energy checks, so every entry is dumped whatever the estimate, and only the
+DRAIN budget can still skip one. If the estimate
 is not valid at DRAIN start, ``B`` is zero. R, B and F are computed wide
 enough never to wrap (48 bits signed).
 
@@ -579,7 +591,8 @@ each dump in it describes the whole chain up to that dump:
 * *Limit.* A repeat dump that would need a fifth link does not start. The
   fault then only logs ``REPEAT_REFUSED``, and the chain stays as sealed.
 * *Generation.* Link generations must increase, so a repeat dump never
-  wraps its generation. When the previous dump's generation
+  wraps its generation. Every repeat dump takes a generation, also when its
+  link replaces the previous one. When the previous dump's generation
   (``DUMP_GENERATION``) is 0xFFFFFFFF, the fault starts no dump and only
   logs ``REPEAT_REFUSED``, as at the limit, and the chain stays as sealed.
   For example, ARM with ``GENERATION`` = 0xFFFFFFFE and an energy cut give

@@ -166,7 +166,7 @@ Bits  Field            ``STATUS`` contents
 4     ``PWR_OK``       power qualified good
 5     ``ENERGY_VALID`` energy estimate valid
 6     ``STALE``        no voltage sample for ``STALE_TIMEOUT`` cycles, estimate held
-7     ``CFG_OK``       configuration passes the ARM checks
+7     ``CFG_OK``       ``CHAN_ENABLE`` and ``PG_ENABLE`` pass the ARM checks
 8     ``HEALTH_BUSY``  capacitor health test running
 9     ``SEAL_FAILED``  the seal of the last dump could not be placed
 10    ``INCOMPLETE``   the last dump is incomplete (valid once it is sealed)
@@ -545,7 +545,8 @@ Code Status           Meaning
 ==== ================ ====================================================
 0    ``OK``           command accepted
 1    ``BAD_MODE``     the mode does not allow the command
-2    ``BAD_CONFIG``   ``CFG_OK`` low at ARM
+2    ``BAD_CONFIG``   ``CFG_OK`` low at ARM, or ``GENERATION`` not above
+                      both ``DUMP_GENERATION`` and ``RESUME_NEWEST``
 3    ``EMPTY_POOL``   the block pool is not valid at ARM
 4    ``POWER_NOT_OK`` power not qualified good at ARM
 5    ``NOT_READY``    the entry table sweep after reset has not finished
@@ -558,9 +559,12 @@ Repeat dumps take generations above ``GENERATION`` on their own, so the next
 ARM must use a generation above ``DUMP_GENERATION`` and above every
 generation still on flash. ARM accepts 0xFFFFFFFF, because a first dump
 with that generation is sealed and resumed like any other. Only its repeat
-dumps are refused, since they would wrap. Firmware that wants room for the
-whole chain keeps ``GENERATION`` at or below 0xFFFFFFFC, one generation for
-each further link.
+dumps are refused, since they would wrap, and every repeat dump of a chain
+takes one generation whether or not it adds a link. Generations never wrap,
+so once a dump with generation 0xFFFFFFFF has entered DRAIN, or a resume has
+seen one, every ARM is refused with ``BAD_CONFIG`` and admission stays
+closed. Firmware recovers by erasing the dump area and resetting the block,
+which clears ``DUMP_GENERATION`` and ``RESUME_NEWEST``.
 
 Pool window
 -----------
