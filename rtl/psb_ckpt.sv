@@ -266,7 +266,9 @@ module psb_ckpt
   end
 
   // The budget's stop cuts the journal in the expiry cycle, and the cut
-  // command from seq follows a few cycles later.
+  // command from seq follows a few cycles later. The stop also marks the
+  // truncation while the journal has not started yet, so that it is
+  // logged together with the time-out.
   assign journal_cut = cut_go || (i_journal_stop && (phase_r == PH_JOURNAL));
 
   // freeze and the chain
@@ -517,6 +519,7 @@ module psb_ckpt
     trunc_nxt = trunc_r;
     if (phase_r == PH_CLEAR && phase_nxt == PH_DRAIN && snap_trunc) trunc_nxt = 1'b1;
     if ((journal_cut && journal_left) || space_cut) trunc_nxt = 1'b1;
+    if (i_journal_stop && journal_left) trunc_nxt = 1'b1;
     if (record_valid && !record_placed && record_type == PT_JOURNAL) trunc_nxt = 1'b1;
   end
 

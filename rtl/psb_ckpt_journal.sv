@@ -145,7 +145,8 @@ module psb_ckpt_journal
   end
 
   assign o_done = (run_state_r == RUN_DONE);
-  assign o_journal_left = (run_state_r == RUN_JOURNAL) || (run_state_r == RUN_ADVANCE);
+  assign o_journal_left = (run_state_r == RUN_JOURNAL) || (run_state_r == RUN_ADVANCE) ||
+      ((run_state_r == RUN_IDLE) && (journal_pages_r != '0) && (snap_state_r == SNAP_IDLE));
   assign o_journal_issued = journal_issued_r;
   assign o_journal_bytes = journal_bytes_r;
   assign o_bitmap_bytes = bitmap_bytes_r;

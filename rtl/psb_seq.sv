@@ -145,6 +145,7 @@ module psb_seq
   logic                       drain_start;
   logic    [    BUDGET_W-1:0] timer_r;
   logic                       expired_r;
+  logic                       drain_expired_r;
   logic                       timeout_logged_r;
   logic                       timeout_logged_nxt;
   logic    [    BUDGET_W-1:0] budget;
@@ -464,6 +465,16 @@ module psb_seq
     endcase
   end
 
+  // The walk skips for the budget from the cycle after the expiry, once
+  // DRAIN is known not to have ended in the expiry cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_expired_r <= 1'b0;
+    end else begin
+      drain_expired_r <= expired_r && (mode_r == MODE_DRAIN) && (mode_nxt == MODE_DRAIN);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timer_r          <= '0;
@@ -561,7 +572,7 @@ module psb_seq
       .i_freeze          (freeze),
       .i_class_count     (i_class_count),
       .i_start           (drain_start),
-      .i_expired         (expired_r),
+      .i_expired         (drain_expired_r),
       .o_done            (drain_done),
       .o_cut             (rec_cut),
       .i_ent_done_valid  (i_ck_ent_done_valid),

@@ -566,9 +566,11 @@ task automatic journal_budget_run(string label, bit [31:0] generation, int budge
     if (irq_seen_last[index].code != EV_JOURNAL_TRUNC) continue;
     truncs++;
     if (irq_seen_last[index].mode != MODE_JOURNAL ||
-        irq_seen_last[index].arg != psb_model::journal_cut_arg(dump))
-      tb_error($sformatf("%s: %s, expected in JOURNAL with argument %0d", label,
-                         entry_text(irq_seen_last[index]), psb_model::journal_cut_arg(dump)));
+        irq_seen_last[index].arg != psb_model::journal_cut_arg(dump) || !expired ||
+        irq_seen_last[index].stamp != entry.stamp)
+      tb_error($sformatf("%s: %s, expected in JOURNAL with argument %0d and the time-out's stamp",
+                         label, entry_text(irq_seen_last[index]),
+                         psb_model::journal_cut_arg(dump)));
   end
   $display("[%0d] %s: journal %s, JOURNAL_TRUNC logged %0d times", cycle, label,
            dump.journal_truncated ? "truncated" : "complete", truncs);

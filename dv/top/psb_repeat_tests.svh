@@ -973,6 +973,15 @@ task automatic test_generation_wrap();
   expect_refused_logged(MODE_SEALED, "wrap first");
   u_apb.read(REG_DUMP_GENERATION, value);
   $display("[%0d] wrap: first dump %h sealed, its repeat dump refused", cycle, value);
+
+  // no generation is above it, so ARM is refused until a reset
+  power_return();
+  release_block();
+  reopen_checks();
+  u_host.open = 0;
+  u_apb.expect_read(REG_STATUS, STATUS_CFG_OK | MODE_IDLE, STATUS_CFG_OK | 32'hF);
+  arm(CMD_BAD_CONFIG);
+  u_apb.expect_read(REG_STATUS, MODE_IDLE, 32'hF);
   scan.delete();
   pool_scan(scan);
   restart_for_resume(scan);
