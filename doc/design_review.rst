@@ -533,7 +533,7 @@ Budgets and generations
        0xFFFFFFFF. At 0xFFFFFFFF the fault logs ``REPEAT_REFUSED`` and the
        chain stays as sealed. ARM still accepts 0xFFFFFFFF.
      - top ``generation_wrap``
-     - pending
+     - passes
    * - 45
      - The specification left four budget corners open: the cycle a budget
        counts from, an acknowledgment or the end of a phase in the expiry
@@ -548,7 +548,7 @@ Budgets and generations
      - top ``budget_edges`` (SHED, QUIESCE, DRAIN and JOURNAL one and two
        cycles around the end), ``budget_shed``, ``budget_quiesce``,
        ``budget_drain``, ``budget_journal``, ``budget_seal``
-     - pending
+     - passes
    * - 46
      - A JOURNAL budget that expires while only bitmap or tag pages are left
        marks the journal truncated although every journal page was issued,
@@ -562,7 +562,7 @@ Budgets and generations
        bitmap or tag page.
      - top ``budget_journal`` (cut in the journal and in the tag pages),
        ``budget_edges``
-     - pending
+     - passes
    * - 47
      - Holding the block's reset until the old reads have returned cannot
        work, because RREADY is low in reset and the beats are never taken.
@@ -572,7 +572,7 @@ Budgets and generations
        before the block can issue a read, and the block drops those beats.
      - top ``reset_stale_reads`` (DRAM model left running across the reset,
        first new read after the sweep)
-     - pending
+     - passes
    * - 48
      - The DRAIN expiry row skipped every entry decided after the expiry,
        inherited ones included, against the inheritance rule, so a repeat
@@ -591,14 +591,14 @@ Budgets and generations
        to have ended in cycle B, and the energy rule says the same.
      - top ``budget_edges`` (DRAIN two and one cycles short),
        ``budget_drain``, ``large_budget_drain``
-     - pending
+     - passes
    * - 50
      - A DRAIN expiry after an energy cut could read as a second class cut.
      - medium
      - The expiry adds a class cut only when the dump was not cut before,
        as the design did.
      - top ``budget_drain``, ``energy``
-     - pending
+     - passes
    * - 51
      - The cycle of a budget's ``JOURNAL_TRUNC`` and whether a bitmap page
        could go out in the expiry cycle were open, so its argument and the
@@ -608,8 +608,10 @@ Budgets and generations
      - No journal, bitmap or tag page is issued in the expiry cycle, and
        ``JOURNAL_TRUNC`` pulses with ``JOURNAL_TIMEOUT`` in cycle B + 1, also
        when the journal has not started yet.
-     - top ``budget_journal``, ``log_irq`` (JOURNAL budget of one cycle)
-     - pending
+     - top ``budget_journal`` (both events with one stamp and the first
+       bitmap page's number). ``log_irq`` runs a JOURNAL budget of one cycle
+       but checks only the time-out, so the early case is not checked
+     - partly
    * - 52
      - After a dump with generation 0xFFFFFFFF no ARM can succeed, the
        refusal code was unclear, and the advice to keep three generations
@@ -619,7 +621,7 @@ Budgets and generations
        which now names the generation check, firmware recovers by erasing
        the dump area and resetting the block, and the advice is gone.
      - top ``generation_wrap`` (ARM refused after the dump at 0xFFFFFFFF)
-     - pending
+     - passes
    * - 53
      - A phase aborted by a power return before its budget ran out would
        still time out on a literal reading, and an abort in the expiry cycle
@@ -629,4 +631,4 @@ Budgets and generations
        with the mode the abort returns to, as the design did.
      - top ``budget_return`` (returns one cycle apart around the SHED
        expiry)
-     - pending
+     - passes

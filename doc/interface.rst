@@ -396,15 +396,14 @@ Dump sequence
 A qualified fault in ARMED closes admission and enters FENCE. The sequencer
 waits for the fence to report closed and enters SHED, where ``o_shed_req`` is
 raised for the domains in ``SHED_MASK``. SHED ends when every requested domain
-has acknowledged or its budget runs out (see Phase budgets below).
-QUIESCE raises ``o_quiesce_req`` and ends when ``i_quiesce_ack`` is high or
-its budget runs out, and then
-waits, without a budget, for the fence's completion pipeline and wcq's
-pipeline to empty. The lists are then frozen: the class counts are latched,
-the checkpoint unit clears its entry status, snapshots the journal and bitmap
-ranges and resets its page numbering. The mode enters DRAIN. A repeat dump
-freezes the same way except that it keeps the inherited entry codes and
-numbers its pages on from D (see Repeat dump).
+has acknowledged or its budget runs out (see Phase budgets below). QUIESCE
+raises ``o_quiesce_req`` and ends when ``i_quiesce_ack`` is high or its budget
+runs out, and then waits, without a budget, for the fence's completion
+pipeline and wcq's pipeline to empty. The lists are then frozen: the class
+counts are latched, the checkpoint unit clears its entry status, snapshots the
+journal and bitmap ranges and resets its page numbering. The mode enters
+DRAIN. A repeat dump freezes the same way except that it keeps the inherited
+entry codes and numbers its pages on from D (see Repeat dump).
 
 A qualified power return in FENCE, SHED or QUIESCE aborts the sequence, up
 to the last cycle before the mode enters DRAIN (the freeze included). A
@@ -439,18 +438,17 @@ Phase budgets
 ~~~~~~~~~~~~~
 
 SHED, QUIESCE, DRAIN, JOURNAL and SEAL each have a budget of B cycles
-(``SHED_BUDGET`` to ``SEAL_BUDGET``), and FENCE has none. We number the
-cycles of a phase from 0, the first cycle in which ``STATUS.MODE`` shows it,
-which is also the first cycle of ``o_shed_req`` in SHED and of
-``o_quiesce_req`` in QUIESCE. The budget *expires* in cycle B. A phase that
-ends on its own in cycle B or earlier logs no time-out, and neither does one
-that a power return aborts before cycle B. Otherwise its time-out event
-pulses in cycle B + 1, once, and the phase goes on as the table says. A
-return that aborts SHED or QUIESCE in cycle B leaves the time-out logged
-with the mode the abort returns to, as for every sequencer event decided in
-the abort cycle (see Event log in the register map). A phase *ends on its own* in the cycle
-that decides its end, and QUIESCE in the cycle that ends its wait for the
-acknowledgment:
+(``SHED_BUDGET`` to ``SEAL_BUDGET``), and FENCE has none. We number the cycles
+of a phase from 0, the first cycle in which ``STATUS.MODE`` shows it, which is
+also the first cycle of ``o_shed_req`` in SHED and of ``o_quiesce_req`` in
+QUIESCE. The budget *expires* in cycle B. A phase that ends on its own in
+cycle B or earlier logs no time-out, and neither does one that a power return
+aborts before cycle B. Otherwise its time-out event pulses in cycle B + 1,
+once, and the phase goes on as the table says. A return that aborts SHED or
+QUIESCE in cycle B leaves the time-out logged with the mode the abort returns
+to, as for every sequencer event decided in the abort cycle (see Event log in
+the register map). A phase *ends on its own* in the cycle that decides its
+end, and QUIESCE in the cycle that ends its wait for the acknowledgment:
 
 ========= ================================== ==================================================
 Phase     Ends on its own in the cycle       At the expiry
@@ -507,15 +505,15 @@ decided one at a time in drain order. With ``F`` the energy of entries
 marked dump whose pages have not completed, an entry is dumped when
 ``B >= e`` and ``E_now - R - F >= e``
 (computed without wrap, negative meaning fail) and no earlier entry of this
-dump was skipped for energy and it is not decided after the DRAIN budget
-has run out (from cycle B + 1 of DRAIN, see Phase budgets). A dumped
-entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``. The first entry that
-fails cuts the dump (class-cut event): it and every later entry, in its class
-and all later classes, are marked skip. ``ENERGY_PER_ENTRY = 0`` disables the
-energy checks, so every entry is dumped whatever the estimate, and only the
-DRAIN budget can still skip one. If the estimate
-is not valid at DRAIN start, ``B`` is zero. R, B and F are computed wide
-enough never to wrap (48 bits signed).
+dump was skipped for energy and the entry is not decided after the DRAIN
+budget has run out (from cycle ``DRAIN_BUDGET`` + 1 of DRAIN, see Phase
+budgets). A dumped entry subtracts ``e`` from ``B`` and adds ``e`` to ``F``.
+The first entry that fails cuts the dump (class-cut event): it and every
+later entry, in its class and all later classes, are marked skip.
+``ENERGY_PER_ENTRY = 0`` disables the energy checks, so every entry is dumped
+whatever the estimate, and only the DRAIN budget can still skip one. If the
+estimate is not valid at DRAIN start, ``B`` is zero. R, B and F are computed
+wide enough never to wrap (48 bits signed).
 
 Repeat dump
 ~~~~~~~~~~~

@@ -161,9 +161,10 @@ fixed seeds that target uses.
 | Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
-| Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model | SHED and QUIESCE time out 301 and 401 cycles into budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,373 of 98,747 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,493 of 26,986 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, and the seal marks the journal truncated; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
-| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged 57,840 cycles into the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` | `top-large_budget_drain` |
-| Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in, and budgets two cycles short time out while two cycles long do not; a DRAIN budget one cycle short of the 8,633-cycle DRAIN logs its time-out with JOURNAL and skips nothing; a return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
+| Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
+| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged in cycle 57,840 of the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` and again in `make test` after the budget rule of the phase budgets section | `top-large_budget_drain` |
+| Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
+| Repeat dumps at the top of the generation range | no generation wraps, seal and resume match the model | a chain from 0xFFFFFFFE takes one repeat dump at 0xFFFFFFFF (24 entries persisted over two links) and logs `REPEAT_REFUSED` for the next fault in SEALED and in IDLE; a first dump at 0xFFFFFFFF is sealed, its repeat dump is refused and ARM is then refused with `BAD_CONFIG` | `top-generation_wrap` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
@@ -284,10 +285,7 @@ was stopped in global routing.
 | Layout | of the 17 layout blocks only `psb_bchdec_syn` has been laid out, and it passes. `psb_bchenc` fails hold at the 30 ps minimum input delay once the clock tree is in, and the other blocks have not finished a run, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
-| Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
+| Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because lane 0 takes the first page of a dump and asks first, so the rule that lane 0 wins that tie is never exercised at the ports |
 | `netlist-test` has not passed | the Verilator build of the whole netlist with the testbench has not been run to the end (see the measured results), so the synthesized netlist has not run a top-level test. Keeping the units out of Verilator's inlining (`dv/gate/netlist.vlt`) shortened that pass on a three-unit part of the netlist, but is untried on the whole of it |
-| Late DRAM beats after a reset on a reused ARID | beats of a read issued before a reset are dropped while no read is outstanding on their RID, but the block can issue a new read on the same ARID before the old beats have all arrived, and it would take them as the new read's data. The specification does not yet require the interconnect to be drained or reset with the block. The DRAM model reports such a read, and no test reaches it |
-| Generation wrap in repeat dumps | a repeat dump takes the previous generation plus one without a check, so with `GENERATION` near 0xFFFFFFFF a chain can wrap and break resume's rule that link generations increase. The specification has no rule for it yet |
-| Phase budget corners the specification leaves open | the cycle from which a budget counts (the design times out B + 1 cycles after the phase starts), whether a time-out is logged when the last acknowledgment or the end of DRAIN comes in the expiry cycle, whether an expired JOURNAL budget logs `JOURNAL_TRUNC`, and the `JOURNAL_TIMEOUT` argument when a journal page is issued in the expiry cycle. The budget tests accept either outcome there and print which one they saw |
 | CI time on two and eight cores not measured | a two-core run (`taskset -c 0,1`) stopped in `make test` when a BCH unit-test build started before its parent build folder existed, a job-order race that only two jobs hit. The rules now create the folder first, but the run was not repeated. The six-core run used 10,088 CPU seconds, so a two-core run may come close to the 90-minute limit. The largest single costs are `test-fq` (about 800 CPU seconds in one recipe), the two full-cache chain tests and the two top-level builds with coverage |
