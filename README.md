@@ -157,8 +157,8 @@ fixed seeds that target uses.
 | Decoder, GF(2^6) t = 2 | every pattern of weight 0 to 2 matches galois | 33,088 codewords, all match | `test-bchdec-gf6` |
 | Decoder accuracy at p = 1.3e-3 | failures inside the 95% binomial interval [88, 127] | 113 of 2,000, no wrong data past BCH and CRC | `test-bch-accuracy` |
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
-| Small dump, 40 entries (16 pages) | none | sealed 42,510 cycles after the line dropped | `top-smoke_dump` |
-| Large build, 375 entries, two lanes | completes | sealed 152,038 cycles after the line dropped | `top-large_dump` |
+| Small dump, 40 entries (16 pages) | none | sealed 42,326 cycles after the line dropped | `top-smoke_dump` |
+| Large build, 375 entries, two lanes | completes | sealed 151,910 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
