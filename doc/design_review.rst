@@ -10,7 +10,10 @@ pages were checked the same way before their RTL, which added cases 20 to
 its RTL, against the specification alone, and added cases 27 to 31. The
 rule for the ``DUMP_`` registers after an abort was checked the same way and
 added cases 32 to 35, and the pass 2 read rule that lets both decoders work
-at once added cases 36 to 43. Every case that held is listed below
+at once added cases 36 to 43. Closing three gaps in the specification
+(old DRAM beats after a reset, the generation of a repeat dump at the top
+of its range, and the corners of the phase budgets) widened case 31 and
+added cases 44 to 46. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
 on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
@@ -344,9 +347,15 @@ Lane turns on the DRAM read channel
    * - 31
      - R beats of reads issued before a reset arrive after it, since DRAM is
        not reset with the block. Their owner and their RRESP are undefined.
-     - low
+       Once the block reads again on the same ARID, an old beat would be
+       taken as data of the new read.
+     - medium
      - Beats with no read outstanding for their RID are dropped, poison
-       nothing and log no ``DRAM_ERROR``.
+       nothing and log no ``DRAM_ERROR``. A reset of the block alone
+       requires the SoC to reset the interconnect's read path with it or to
+       hold the reset until every read has returned, and an old beat after
+       a new read on its ARID is outside the specification. The DRAM model
+       reports a new read on an ID that still owes old beats as an error.
      - top ``reset_stale_reads`` (reset in DRAIN with six reads out, their
        beats answered with errors after it, one of them waiting at the end
        of the reset). The DRAM model returns such beats after every reset
@@ -508,3 +517,125 @@ Pass 2 reads on both decoders
        waits are bounded by the eight slots and the flash reads.
      - none (wording)
      - pending
+
+Budgets and generations
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 44
+     - A repeat dump after a first dump near 0xFFFFFFFF takes the previous
+       generation plus one and wraps to 0, so the chain's link generations
+       no longer increase and resume rejects its seal.
+     - medium
+     - A repeat dump starts only while ``DUMP_GENERATION`` is below
+       0xFFFFFFFF. At 0xFFFFFFFF the fault logs ``REPEAT_REFUSED`` and the
+       chain stays as sealed. ARM still accepts 0xFFFFFFFF.
+     - top ``generation_wrap``
+     - passes
+   * - 45
+     - The specification left four budget corners open: the cycle a budget
+       counts from, an acknowledgment or the end of a phase in the expiry
+       cycle, ``JOURNAL_TRUNC`` after a JOURNAL expiry, and the
+       ``JOURNAL_TIMEOUT`` argument when a journal page goes out in the
+       expiry cycle. DRAIN and SEAL also logged a time-out when their last
+       cycle was the expiry cycle, unlike SHED, QUIESCE and JOURNAL.
+     - low
+     - One rule for every phase: cycle 0 is the first cycle of the mode, the
+       budget expires in cycle B, a phase that ends on its own by then logs
+       nothing, and the time-out pulses in cycle B + 1.
+     - top ``budget_edges`` (SHED, QUIESCE, DRAIN and JOURNAL one and two
+       cycles around the end), ``budget_shed``, ``budget_quiesce``,
+       ``budget_drain``, ``budget_journal``, ``budget_seal``
+     - passes
+   * - 46
+     - A JOURNAL budget that expires while only bitmap or tag pages are left
+       marks the journal truncated although every journal page was issued,
+       so the dump counts as incomplete and the next fault starts a repeat
+       dump. A journal page could also still be issued up to three cycles
+       after the time-out, outside its argument.
+     - medium
+     - The expiry stops journal pages in its own cycle, and the journal is
+       marked truncated only when a journal page is left out. The time-out
+       and ``JOURNAL_TRUNC`` then carry the sequence number of the first
+       bitmap or tag page.
+     - top ``budget_journal`` (cut in the journal and in the tag pages),
+       ``budget_edges``
+     - passes
+   * - 47
+     - Holding the block's reset until the old reads have returned cannot
+       work, because RREADY is low in reset and the beats are never taken.
+     - high
+     - The option is gone. The SoC resets the read path with the block or
+       delivers every old beat within ``ENTRIES`` cycles after the reset,
+       before the block can issue a read, and the block drops those beats.
+     - top ``reset_stale_reads`` (DRAM model left running across the reset,
+       first new read after the sweep)
+     - passes
+   * - 48
+     - The DRAIN expiry row skipped every entry decided after the expiry,
+       inherited ones included, against the inheritance rule, so a repeat
+       dump would mark persisted entries skipped.
+     - high
+     - Only entries that are not inherited are skipped for the budget. The
+       design already kept inherited codes, so only the text changed.
+     - none: no test lets the DRAIN budget expire while a repeat dump
+       walks inherited entries
+     - open
+   * - 49
+     - An entry decided in the expiry cycle of a DRAIN that could end in
+       that cycle had two outcomes, one of them circular.
+     - medium
+     - The budget skips entries from cycle B + 1, when DRAIN is known not
+       to have ended in cycle B, and the energy rule says the same.
+     - top ``budget_edges`` (DRAIN two and one cycles short),
+       ``budget_drain``, ``large_budget_drain``
+     - passes
+   * - 50
+     - A DRAIN expiry after an energy cut could read as a second class cut.
+     - medium
+     - The expiry adds a class cut only when the dump was not cut before,
+       as the design did.
+     - top ``budget_drain``, ``energy``
+     - passes
+   * - 51
+     - The cycle of a budget's ``JOURNAL_TRUNC`` and whether a bitmap page
+       could go out in the expiry cycle were open, so its argument and the
+       log order were not fixed. A JOURNAL budget of a cycle or two expired
+       before ckpt had started the journal and logged the truncation later.
+     - medium
+     - No journal, bitmap or tag page is issued in the expiry cycle, and
+       ``JOURNAL_TRUNC`` pulses with ``JOURNAL_TIMEOUT`` in cycle B + 1, also
+       when the journal has not started yet.
+     - top ``budget_journal`` (both events with one stamp and the first
+       bitmap page's number). ``log_irq`` runs a JOURNAL budget of one cycle
+       but checks only the time-out, so the early case is not checked
+     - partly
+   * - 52
+     - After a dump with generation 0xFFFFFFFF no ARM can succeed, the
+       refusal code was unclear, and the advice to keep three generations
+       free forgot that a replacing link also takes one.
+     - medium
+     - Generations do not wrap. ARM is then refused with ``BAD_CONFIG``,
+       which now names the generation check, firmware recovers by erasing
+       the dump area and resetting the block, and the advice is gone.
+     - top ``generation_wrap`` (ARM refused after the dump at 0xFFFFFFFF)
+     - passes
+   * - 53
+     - A phase aborted by a power return before its budget ran out would
+       still time out on a literal reading, and an abort in the expiry cycle
+       had two logged modes.
+     - low
+     - An abort before cycle B logs no time-out, and one in cycle B logs it
+       with the mode the abort returns to, as the design did.
+     - top ``budget_return`` (returns one cycle apart around the SHED
+       expiry)
+     - passes

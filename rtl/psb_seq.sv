@@ -73,6 +73,7 @@ module psb_seq
     input  logic                     i_ck_started,
     input  logic                     i_ck_refused,
     output logic                     o_ck_freeze_wait,
+    output logic                     o_journal_stop,
     input  logic                     i_ck_journal_done,
     input  logic                     i_ck_sealed,
     input  logic                     i_ck_seal_failed,
@@ -144,6 +145,7 @@ module psb_seq
   logic                       drain_start;
   logic    [    BUDGET_W-1:0] timer_r;
   logic                       expired_r;
+  logic                       drain_expired_r;
   logic                       timeout_logged_r;
   logic                       timeout_logged_nxt;
   logic    [    BUDGET_W-1:0] budget;
@@ -319,10 +321,6 @@ module psb_seq
       end
 
       MODE_DRAIN: begin
-        if (expired_r && !timeout_logged_r) begin
-          timeout_logged_nxt = 1'b1;
-          events_nxt[EV_DRAIN_TIMEOUT] = 1'b1;
-        end
         unique case (step_r)
           STEP_WALK: begin
             if (drain_done) begin
@@ -348,14 +346,19 @@ module psb_seq
           end
           default: step_nxt = STEP_WALK;
         endcase
+        if (expired_r && !timeout_logged_r && (mode_nxt == MODE_DRAIN)) begin
+          timeout_logged_nxt = 1'b1;
+          events_nxt[EV_DRAIN_TIMEOUT] = 1'b1;
+        end
         if (rec_cut) begin
           events_nxt[EV_CLASS_CUT] = 1'b1;
         end
       end
 
-      // The cut goes out after CK_JOURNAL has been taken and only while the
-      // journal is still running. journal_cut_r marks that the timeout has
-      // been handled, whether or not the cut was still needed.
+      // The expiry stops journal pages at once through o_journal_stop. The
+      // cut command that follows moves ckpt past the journal, and only once
+      // it has gone out may the mode move on. journal_cut_r marks that the
+      // timeout has been handled, whether or not the cut was still needed.
       MODE_JOURNAL: begin
         if (i_ck_journal_done) begin
           journal_done_nxt = 1'b1;
@@ -371,7 +374,8 @@ module psb_seq
             ck_cmd_nxt   = CK_JOURNAL_CUT;
           end
         end
-        if (journal_done_r && !ck_valid_r && (journal_cut_r || !timeout_logged_r)) begin
+        if ((journal_done_r || i_ck_journal_done) && !ck_valid_r &&
+            (journal_cut_r || !timeout_logged_r)) begin
           mode_nxt     = MODE_SEAL;
           step_nxt     = STEP_NONE;
           ck_valid_nxt = 1'b1;
@@ -380,7 +384,7 @@ module psb_seq
       end
 
       MODE_SEAL: begin
-        if (expired_r && !timeout_logged_r) begin
+        if (expired_r && !timeout_logged_r && !seal_end) begin
           timeout_logged_nxt = 1'b1;
           events_nxt[EV_SEAL_TIMEOUT] = 1'b1;
         end
@@ -459,6 +463,16 @@ module psb_seq
       MODE_SEAL:    budget = i_cfg.seal_budget;
       default:      budget = '0;
     endcase
+  end
+
+  // The walk skips for the budget from the cycle after the expiry, once
+  // DRAIN is known not to have ended in the expiry cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_expired_r <= 1'b0;
+    end else begin
+      drain_expired_r <= expired_r && (mode_r == MODE_DRAIN) && (mode_nxt == MODE_DRAIN);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -540,6 +554,7 @@ module psb_seq
   assign o_ck_cmd         = ck_cmd_r;
   assign o_ck_repeat      = ck_repeat_r;
   assign o_ck_freeze_wait = freeze_wait;
+  assign o_journal_stop   = (mode_r == MODE_JOURNAL) && expired_r;
 
   // -------------------------------------------------------------------------
   // Class walk, record stage and energy rule
@@ -557,7 +572,7 @@ module psb_seq
       .i_freeze          (freeze),
       .i_class_count     (i_class_count),
       .i_start           (drain_start),
-      .i_expired         (expired_r),
+      .i_expired         (drain_expired_r),
       .o_done            (drain_done),
       .o_cut             (rec_cut),
       .i_ent_done_valid  (i_ck_ent_done_valid),
