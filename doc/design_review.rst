@@ -16,7 +16,9 @@ of its range, and the corners of the phase budgets) widened case 31 and
 added cases 44 to 46. Every case that held is listed below
 with its severity, the fix that the specification now carries and the test or
 run that covers it. The status column says where the covering test stands
-on main: ``passes`` means it runs in ``make test`` and passes, ``partly``
+on main: ``passes`` means it runs in ``make test`` and passes, ``passes
+(proof)`` means that the rule is proven in ``make formal`` while no
+top-level test can reach the case, ``partly``
 means only part of the covering work was run or passes, ``pending`` means
 the test is not written yet, and ``open`` means the fault is not fixed yet
 and is listed in the README's known issues.
@@ -342,8 +344,9 @@ Lane turns on the DRAM read channel
        and bitmap pages, each from a reset) fails. The design's fq hands the
        first page after a reset to lane 0, which asks first, so no setup has
        made both lanes ask in the cycle that ARVALID first rises. The
-       specification does not say which lane takes a page.
-     - partly
+       specification does not say which lane takes a page. The failing
+       test stays in the suite and in the README's known issues.
+     - passes (proof)
    * - 31
      - R beats of reads issued before a reset arrive after it, since DRAM is
        not reset with the block. Their owner and their RRESP are undefined.
