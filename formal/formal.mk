@@ -10,25 +10,31 @@ FORMAL_SIM_BUILD := $(FORMAL_BUILD)/sim
 # because the Yosys front end slows down badly when the host is loaded.
 FORMAL_TIMEOUT ?= 600
 
-# Each proof as name:sby file:task
-FORMAL_JOBS := fence-safety:fence:safety fence-flow:fence:flow fence-reset:fence:reset \
-	fence-cover:fence:cover wcq-lists:wcq:lists wcq-cover:wcq:cover ckpt-seal:ckpt:seal \
-	ckpt-cover:ckpt:cover
+# Each proof as name:sby file:task, the longest first so that they start first
+# under -j
+FORMAL_JOBS := wcq-lists:wcq:lists fence-flow:fence:flow ckpt-cover:ckpt:cover \
+	wcq-cover:wcq:cover fence-cover:fence:cover fence-safety:fence:safety ckpt-seal:ckpt:seal \
+	fence-reset:fence:reset
 FORMAL_PROOFS := $(foreach job,$(FORMAL_JOBS),$(firstword $(subst :, ,$(job))))
-FORMAL_TARGETS += $(addprefix formal-,$(FORMAL_PROOFS))
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-run-,$(FORMAL_PROOFS))
 
-# Every proof runs even after one fails, so the summary lists them all.
-formal:
-	@status=0; for target in $(FORMAL_TARGETS); do \
-		$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || status=1; \
+# The proofs run in parallel under the caller's -j. A run never fails make but
+# leaves its result line in <proof>.result, so every proof runs even after one
+# fails and the summary lists them all.
+formal: $(addprefix formal-run-,$(FORMAL_PROOFS))
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+		line=$$(cat $(FORMAL_BUILD)/$$proof.result 2>/dev/null) || line="formal-$$proof: FAIL (no result)"; \
+		echo "$$line"; case "$$line" in "formal-$$proof: PASS"*) ;; *) status=1;; esac; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "formal: PASS"; else echo "formal: FAIL"; exit 1; fi
 
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-run-%
+	@grep -q '^formal-$*: PASS' $(FORMAL_BUILD)/$*.result
+
 # sby reads the sources through $$RTL, so it is passed as an absolute path.
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@mkdir -p $(FORMAL_BUILD); \
+$(addprefix formal-run-,$(FORMAL_PROOFS)): formal-run-%:
+	@mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_BUILD)/$*.result; \
 	job="$(filter $*:%,$(FORMAL_JOBS))"; rest=$${job#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
 	start=$$(date +%s); \
 	RTL=$(abspath $(RTL)) timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* \
@@ -36,12 +42,12 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	seconds=$$(( $$(date +%s) - start )); \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log | tail -1); \
 	if [ $$rc -eq 0 ] && [ "$$result" = PASS ]; then \
-		echo "formal-$*: PASS ($$seconds s)"; \
+		line="formal-$*: PASS ($$seconds s)"; \
 	else \
 		grep -E 'Assert failed|Unreached|ERROR' $(FORMAL_BUILD)/$*.log | sort -u | head -5; \
-		echo "formal-$*: FAIL ($${result:-no result}, exit $$rc, $$seconds s, log in $(FORMAL_BUILD)/$*.log)"; \
-		exit 1; \
-	fi
+		line="formal-$*: FAIL ($${result:-no result}, exit $$rc, $$seconds s, log in $(FORMAL_BUILD)/$*.log)"; \
+	fi; \
+	echo "$$line"; echo "$$line" > $(FORMAL_BUILD)/$*.result
 
 # Verilator run of the wrappers with random legal stimulus. The testbenches
 # give their drives a start value where they are declared.
