@@ -12,33 +12,44 @@ FQ_VERILATOR = $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --x-assig
 FQ_SIZES := small:8:4:1:1:768:2048 large:16:4:2:2:2304:8192
 FQ_RUNS := small:1:4 small:2:4 large:1:3
 
-UNIT_TESTS += test-fq
-.PHONY: test-fq
+FQ_NAMES := $(foreach size,$(FQ_SIZES),$(firstword $(subst :, ,$(size))))
+FQ_RUN_TARGETS := $(addprefix fq-run-,$(subst :,-,$(FQ_RUNS)))
 
-# Build and run in one recipe, so that a missing source or a failed build
-# still ends in the FAIL line.
-test-fq:
-	@mkdir -p $(FQ_BUILD); status=0; \
-	for size in $(FQ_SIZES); do \
-		name=$${size%%:*}; set -- $$(echo $${size#*:} | tr ':' ' '); \
-		rm -f $(FQ_BUILD)/$$name/Vtb_psb_fq; \
-		if ! $(FQ_VERILATOR) -GCHANNELS=$$1 -GDIES=$$2 -GLANES=$$3 -GDECODERS=$$4 -GMAX_PAGES=$$5 -GENTRIES=$$6 \
-			--Mdir $(FQ_BUILD)/$$name $(FQ_RTL) $(FQ_TB) > $(FQ_BUILD)/$$name.build.log 2>&1; then \
-			grep -m 10 '%Error' $(FQ_BUILD)/$$name.build.log; \
-			echo "fq $$name: build failed, log in $(FQ_BUILD)/$$name.build.log"; \
-			status=1; \
-		fi; \
-	done; \
-	for run in $(FQ_RUNS); do \
-		name=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; dumps=$${rest#*:}; \
-		binary=$(FQ_BUILD)/$$name/Vtb_psb_fq; log=$(FQ_BUILD)/$$name-seed$$seed.log; \
-		if [ ! -x $$binary ]; then echo "fq $$name seed $$seed: not built"; \
-			status=1; continue; fi; \
-		$$binary +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
-			+dumps=$$dumps $(SIM_ARGS) > $$log 2>&1; rc=$$?; \
-		grep -v -E '^- |^case |: pass$$' $$log; \
-		if [ $$rc -ne 0 ] || ! grep -q "^tb_psb_fq .* seed $$seed: PASS" $$log; then \
-			echo "fq $$name seed $$seed: FAIL (exit $$rc, log in $$log)"; status=1; fi; \
+UNIT_TESTS += test-fq
+.PHONY: test-fq $(addprefix fq-build-,$(FQ_NAMES)) $(FQ_RUN_TARGETS)
+
+# Each size builds and each run runs as its own target, so that they share the
+# caller's -j. None of them fails make. A build always starts afresh, and a
+# run leaves its result line in <run>.result, so that a missing source or a
+# failed build still ends in a FAIL line of test-fq.
+test-fq: $(FQ_RUN_TARGETS)
+	@status=0; for run in $(subst :,-,$(FQ_RUNS)); do \
+		cat $(FQ_BUILD)/$$run.result 2>/dev/null || { echo "fq $$run: no result"; status=1; continue; }; \
+		grep -q ': PASS$$' $(FQ_BUILD)/$$run.result || status=1; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "test-fq: PASS"; \
 	else echo "test-fq: FAIL (logs in $(FQ_BUILD))"; exit 1; fi
+
+$(addprefix fq-build-,$(FQ_NAMES)): fq-build-%:
+	@mkdir -p $(FQ_BUILD); rm -f $(FQ_BUILD)/$*/Vtb_psb_fq; \
+	size="$(filter $*:%,$(FQ_SIZES))"; set -- $$(echo $${size#*:} | tr ':' ' '); \
+	if ! $(FQ_VERILATOR) -GCHANNELS=$$1 -GDIES=$$2 -GLANES=$$3 -GDECODERS=$$4 -GMAX_PAGES=$$5 -GENTRIES=$$6 \
+		--Mdir $(FQ_BUILD)/$* $(FQ_RTL) $(FQ_TB) > $(FQ_BUILD)/$*.build.log 2>&1; then \
+		grep -m 10 '%Error' $(FQ_BUILD)/$*.build.log; \
+		echo "fq $*: build failed, log in $(FQ_BUILD)/$*.build.log"; \
+	fi
+
+# fq-run-<size>-<seed>-<dumps>
+$(FQ_RUN_TARGETS): fq-run-%:
+	@run=$*; name=$${run%%-*}; rest=$${run#*-}; seed=$${rest%%-*}; dumps=$${rest#*-}; \
+	binary=$(FQ_BUILD)/$$name/Vtb_psb_fq; log=$(FQ_BUILD)/$$name-seed$$seed.log; \
+	result=$(FQ_BUILD)/$*.result; rm -f $$result; \
+	if [ ! -x $$binary ]; then echo "fq $$name seed $$seed: not built" > $$result; exit 0; fi; \
+	$$binary +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet +seed=$$seed \
+		+dumps=$$dumps $(SIM_ARGS) > $$log 2>&1; rc=$$?; \
+	grep -v -E '^- |^case |: pass$$' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q "^tb_psb_fq .* seed $$seed: PASS" $$log; then \
+		echo "fq $$name seed $$seed: FAIL (exit $$rc, log in $$log)" > $$result; \
+	else echo "fq $$name seed $$seed: PASS" > $$result; fi
+
+$(foreach run,$(FQ_RUNS),$(eval fq-run-$(subst :,-,$(run)): fq-build-$(firstword $(subst :, ,$(run)))))
