@@ -191,7 +191,8 @@ seals eventually. Each of these is left to the unit and top-level tests.
 Running
 -------
 
-``make formal`` runs every target above and prints one line each, and
-``make formal-<target>`` runs one. ``make formal-sim`` builds the three
-wrappers with their testbenches in Verilator and runs two seeds each. Logs
-and the sby work folders are placed in ``build/formal``.
+``make formal`` runs every target above, in parallel under ``-j``, and
+prints one line each, and ``make formal-<target>`` runs one. ``make
+formal-sim`` builds the three wrappers with their testbenches in Verilator
+and runs two seeds each. Logs and the sby work folders are placed in
+``build/formal``.

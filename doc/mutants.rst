@@ -154,8 +154,8 @@ test in ``build/mutants/rows/<id>``, which links the testbenches built in
 ``base``, with ``SIM_ARGS=+mutant=<n>`` (the Makefile passes ``SIM_ARGS`` to
 every simulation run). The copies are built with ``TOP_COVERAGE=0``, since
 only the tests of the design feed ``make coverage``. The wcq and fq
-testbenches are built inside their test recipe, so a row on ``test-wcq`` or
-``test-fq`` would build them again, and no row uses them. The BCH vectors
+testbenches are rebuilt every time their test runs, so a row on ``test-wcq``
+or ``test-fq`` would build them again, and no row uses them. The BCH vectors
 of the normal build are linked in, so galois runs once.
 
 ``scripts/mutants.py run --ids <rows> --test <target>`` runs rows against

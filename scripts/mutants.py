@@ -468,7 +468,7 @@ def build_copy(rows, folder, source):
 
 
 # Build folders that a row shares with the copy's own build. The wcq and fq
-# testbenches are rebuilt inside their test recipe, so each row builds its own.
+# testbenches are rebuilt every time their test runs, so each row builds its own.
 SHARED_BUILDS = ["top/small", "top/large", "bch/bchenc", "bch/bchdec",
                  "bch/bchdec_gf6", "bch/vectors"]
 

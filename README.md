@@ -290,4 +290,4 @@ was stopped in global routing.
 | Late DRAM beats after a reset on a reused ARID | beats of a read issued before a reset are dropped while no read is outstanding on their RID, but the block can issue a new read on the same ARID before the old beats have all arrived, and it would take them as the new read's data. The specification does not yet require the interconnect to be drained or reset with the block. The DRAM model reports such a read, and no test reaches it |
 | Generation wrap in repeat dumps | a repeat dump takes the previous generation plus one without a check, so with `GENERATION` near 0xFFFFFFFF a chain can wrap and break resume's rule that link generations increase. The specification has no rule for it yet |
 | Phase budget corners the specification leaves open | the cycle from which a budget counts (the design times out B + 1 cycles after the phase starts), whether a time-out is logged when the last acknowledgment or the end of DRAIN comes in the expiry cycle, whether an expired JOURNAL budget logs `JOURNAL_TRUNC`, and the `JOURNAL_TIMEOUT` argument when a journal page is issued in the expiry cycle. The budget tests accept either outcome there and print which one they saw |
-| CI time on two and eight cores not measured | a two-core run (`taskset -c 0,1`) stopped in `make test` when a BCH unit-test build started before its parent build folder existed, a job-order race that only two jobs hit. The rules now create the folder first, but the run was not repeated. The six-core run used 10,088 CPU seconds, so a two-core run may come close to the 90-minute limit. The largest single costs are `test-fq` (about 800 CPU seconds in one recipe), the two full-cache chain tests and the two top-level builds with coverage |
+| CI time on two and eight cores not measured | a two-core run (`taskset -c 0,1`) stopped in `make test` when a BCH unit-test build started before its parent build folder existed, a job-order race that only two jobs hit. The rules now create the folder first, but the run was not repeated. The six-core run used 10,088 CPU seconds, so a two-core run may come close to the 90-minute limit. The largest single costs are `test-fq` (about 800 CPU seconds, most of it in its two builds), the two full-cache chain tests and the two top-level builds with coverage |
