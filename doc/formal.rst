@@ -233,11 +233,11 @@ the unit and top-level tests.
 Running
 -------
 
-``make formal`` runs every target above and prints one line each, and
-``make formal-<target>`` runs one. ``make formal-sim`` builds the four
-wrappers with their testbenches in Verilator and runs two seeds each. The
-rdma testbench answers reads in order from a DRAM model and resets the unit
-every 2,000 cycles, offering both lanes a job at once after half of the
-resets, and it fails unless it has seen a tie before the first read and
-ties after a read of each lane. Logs
-and the sby work folders are placed in ``build/formal``.
+``make formal`` runs every target above, in parallel under ``-j``, and
+prints one line each, and ``make formal-<target>`` runs one. ``make
+formal-sim`` builds the four wrappers with their testbenches in Verilator
+and runs two seeds each. The rdma testbench answers reads in order from a
+DRAM model and resets the unit every 2,000 cycles, offering both lanes a
+job at once after half of the resets, and it fails unless it has seen a tie
+before the first read and ties after a read of each lane. Logs and the sby
+work folders are placed in ``build/formal``.
