@@ -178,7 +178,7 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile 64 s at 4.3 GB, run 83 s (the run alone took 1.5 GB in an earlier run). The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | 43 min 49 s on six cores (`taskset -c 2-7`, six jobs) of an eight-core machine that ran layout and other builds beside it for the first half: lint and elab 48 s, test 1,629 s, coverage 3 s, formal 351 s, mutants 595 s, 10,088 CPU seconds in all. No two-core or eight-core run has finished on this RTL (see the known issues) | `.ci/run` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs, with other work on the remaining six cores of the machine): 61 min 2 s, lint and elab 43 s, test 2,267 s, coverage 3 s, formal 176 s, mutants 1,171 s, 7,153 CPU seconds. Eight cores (`taskset -c 0-7`, eight jobs, with the other work on the machine stopped): 21 min 48 s, lint and elab 27 s, test 764 s, coverage 3 s, formal 127 s, mutants 385 s, 7,134 CPU seconds. Both runs on the RTL and testbench of this README | `.ci/run` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -288,4 +288,3 @@ was stopped in global routing.
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
 | `netlist-test` has not passed | the Verilator build of the whole netlist with the testbench has not been run to the end (see the measured results), so the synthesized netlist has not run a top-level test. Keeping the units out of Verilator's inlining (`dv/gate/netlist.vlt`) shortened that pass on a three-unit part of the netlist, but is untried on the whole of it |
-| CI time on two and eight cores not measured | a two-core run (`taskset -c 0,1`) stopped in `make test` when a BCH unit-test build started before its parent build folder existed, a job-order race that only two jobs hit. The rules now create the folder first, but the run was not repeated. The six-core run used 10,088 CPU seconds, so a two-core run may come close to the 90-minute limit. The largest single costs are `test-fq` (about 800 CPU seconds in one recipe), the two full-cache chain tests and the two top-level builds with coverage |
