@@ -169,10 +169,10 @@ fixed seeds that target uses.
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,180 s in four simulator runs of 500 trials, on the RTL of this README, with the `make test` build of the clean-clone CI run). Of the trials, 667 were repeat dumps (324 from SEALED, 343 from IDLE), whose first dump was left incomplete by a failed seal in 198 and a page not placed in 241, and otherwise by an energy cut. The setups counted 287 energy cuts and 479 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 147, 92, 79, 175 and 349 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (231, 98, 88, 369, 236), in programs of those pages (43, 15, 15, 76, 48), with a retarget pending (103), between seal copies (56), before the first page (22), after the seal (183) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (59, 51, 58, 223, 125), in programs (9, 16, 8, 40, 24), with a retarget pending (57), between seal copies (32), before the first page (13), after the seal (87) and after a seal that failed (2). Four runs split the trials differently from the three of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
-| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 401,705 cells, 119 of them macros, 151,263 µm² of which 95,689 µm² in macros, 36 minutes with `SYNTH_CORES=2` (Yosys used one core, 1.3 GB at most) | `make synth` (outside CI) |
-| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +466.1 ps, from `i_paddr[0]` to `u_regs.u_log` `dropped_r[9]`, which is also the worst input path | `make synth` (outside CI) |
-| Worst register-to-register and output paths, same run | not negative | +932.5 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]` (37 cells deep), +1,069.3 ps from a `u_fq.u_route` flop to `o_fw_tdata[398]` | `make synth` (outside CI) |
-| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,495.8 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (24 cells deep). `u_ckpt.u_chain`: +1,918.2 ps. `u_seq.u_chain`: +2,321.2 ps. Tag stream in `u_rdma`: +1,987.8 ps from `tag_lane_r` to the `g_lane[0].u_bchenc` remainder | `make synth` (outside CI) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.28 GB at most, and the whole run peaked at 1.59 GB in the OpenSTA step | `make synth` (outside CI) |
+| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
+| Worst register-to-register and output paths, same run | not negative | +943.2 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[11]` (37 cells deep), +1,016.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[334]` | `make synth` (outside CI) |
+| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,627.0 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (23 cells deep). `u_ckpt.u_chain`: +1,935.1 ps. `u_seq.u_chain`: +2,426.7 ps. Tag stream in `u_rdma`: +1,982.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
 | Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | not measured. A first build without `dv/gate/netlist.vlt` was still inside Verilator after 45 minutes at 3.9 GB and was stopped. The build with it has not been run | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile 64 s at 4.3 GB, run 83 s (the run alone took 1.5 GB in an earlier run). The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
@@ -181,12 +181,10 @@ fixed seeds that target uses.
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
-The `make synth` figures come from one run on the RTL before the pass 2
-read rework in `psb_resume` and `psb_fq_read`, which has not been through
-`make synth` yet. The slacks come from an ideal clock and no wire load, and
-leave out the paths from `i_rst_n`, whose net has no buffer tree before
-placement. The fakeram timing models have one corner, which the slow corner
-uses as it is.
+The `make synth` slacks come from an ideal clock and no wire load, and leave
+out the paths from `i_rst_n`, whose net has no buffer tree before placement.
+The fakeram timing models have one corner, which the slow corner uses as it
+is.
 
 ## Layout
 
@@ -223,23 +221,23 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 43% | +283.8 | +35.2 | +470.2 | +20.5 | 0 | 0 | pass |
-| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | | | | | | | | | stopped in clock tree synthesis, see below |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 43% | +283.8 | +35.2 | +470.2 | +20.5 | 0 | 0 | pass |
+| `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | | | | | | | | | stopped in clock tree synthesis, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | stopped in global routing when the run time ran out |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | stopped in pin placement at 40%, and at 30% in global routing when the run time ran out |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 |  | 0 | | | | | | | | | stopped in pin placement at 40%, and at 30% in global routing when the run time ran out |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | not reached in the run time |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | not reached in the run time |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 |  | 15 | | | | | | | | | not reached in the run time |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 |  | 26 | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 |  | 2 | | | | | | | | | not reached in the run time |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 |  | 20 | | | | | | | | | not reached in the run time |
-| `psb_fence` | none | 12,792 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_pwrmon` | none | 8,847 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_seq` | ENTRIES = 8192 | 6,242 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_wcq` | ENTRIES = 8192 | 4,706 |  | 36 | | | | | | | | | not reached in the run time |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | not reached in the run time |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | not reached in the run time |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | not reached in the run time |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 |  | 2 | | | | | | | | | not reached in the run time |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | not reached in the run time |
+| `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_pwrmon` | none | 8,884 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_seq` | ENTRIES = 8192 | 6,385 |  | 0 | | | | | | | | | not reached in the run time |
+| `psb_wcq` | ENTRIES = 8192 | 4,666 |  | 36 | | | | | | | | | not reached in the run time |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -251,12 +249,11 @@ routing and reads around it. One encoder lane (`psb_bchenc`) contains its
 parity network (`psb_bch_enc`, 4,288 cells) and the CRC.
 
 The `make synth` cell and macro counts (macros included in the cells) come
-from the hierarchical statistics of one `make synth` run of the large build
-on the RTL before the pass 2 read rework and the register range checks,
-which had 402,873 cells and 119 macros in all.
+from the hierarchical statistics of the `make synth` run in the measured
+results, which had 398,894 cells and 119 macros in all.
 That run flattens the decoder's own logic into `psb_top`, so it has no
 separate count for the rest of `psb_bchdec`. The layout counts come from the
-block's own flat synthesis in `make pnr`. The top level's own logic (4,140
+block's own flat synthesis in `make pnr`. The top level's own logic (4,170
 cells in the `make synth` run) and the assembled top are not laid out.
 
 Slacks are in picoseconds, from the block's own `make pnr UNIT=<block>` run
