@@ -169,12 +169,12 @@ fixed seeds that target uses.
 | Fence, lists and seal invariants at small sizes | proved | 4 full k-induction proofs, 1 bounded check (depth 8) and 3 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 12 minutes on a loaded machine) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,180 s in four simulator runs of 500 trials, on the RTL of this README, with the `make test` build of the clean-clone CI run). Of the trials, 667 were repeat dumps (324 from SEALED, 343 from IDLE), whose first dump was left incomplete by a failed seal in 198 and a page not placed in 241, and otherwise by an energy cut. The setups counted 287 energy cuts and 479 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 147, 92, 79, 175 and 349 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (231, 98, 88, 369, 236), in programs of those pages (43, 15, 15, 76, 48), with a retarget pending (103), between seal copies (56), before the first page (22), after the seal (183) and after a seal that failed (13). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (59, 51, 58, 223, 125), in programs (9, 16, 8, 40, 24), with a retarget pending (57), between seal copies (32), before the first page (13), after the seal (87) and after a seal that failed (2). Four runs split the trials differently from the three of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
-| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.28 GB at most, and the whole run peaked at 1.59 GB in the OpenSTA step | `make synth` (outside CI) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most, and the whole run peaked at 1.6 GB in the OpenSTA step | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +943.2 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[11]` (37 cells deep), +1,016.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[334]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,627.0 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (23 cells deep). `u_ckpt.u_chain`: +1,935.1 ps. `u_seq.u_chain`: +2,426.7 ps. Tag stream in `u_rdma`: +1,982.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
 | Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | not measured. A first build without `dv/gate/netlist.vlt` was still inside Verilator after 45 minutes at 3.9 GB and was stopped. The build with it has not been run | `netlist-test` (outside CI) |
-| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge. Compile 64 s at 4.3 GB, run 83 s (the run alone took 1.5 GB in an earlier run). The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
+| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 43 s at 4.2 GB, run 61 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
 | CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | 43 min 49 s on six cores (`taskset -c 2-7`, six jobs) of an eight-core machine that ran layout and other builds beside it for the first half: lint and elab 48 s, test 1,629 s, coverage 3 s, formal 351 s, mutants 595 s, 10,088 CPU seconds in all. No two-core or eight-core run has finished on this RTL (see the known issues) | `.ci/run` |
