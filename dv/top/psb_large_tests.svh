@@ -771,10 +771,14 @@ task automatic resume_until_both_busy();
   clear_pass2_watch();
   start_resume();
   start = cycle;
+`ifdef PSB_NETLIST
+  tb_fail("the netlist has no net for the decoders' open page reads");
+`else
   while (u_dut.u_top.u_resume.u_fetch.open_r != '1) begin
     @(posedge clk);
     if (cycle - start > 2000000) tb_fail("the decoders never had a page read open together");
   end
+`endif
   $display("[%0d] both decoders have a page read open, %0d cycles into the scan", cycle,
            cycle - start);
 endtask

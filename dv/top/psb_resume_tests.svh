@@ -40,6 +40,9 @@ function automatic void clear_pass2_watch();
   end
 endfunction
 
+// The watch reads resume signals that the synthesized netlist does not keep,
+// so a netlist build (PSB_NETLIST) leaves it out and its figures stay zero.
+`ifndef PSB_NETLIST
 always @(posedge clk) begin
   if (!rst_n) begin
     for (int chan = 0; chan < MAX_CHANNELS; chan++) chan_reads_open[chan] = 0;
@@ -99,6 +102,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 function automatic resume_cfg_t resume_config();
   return
