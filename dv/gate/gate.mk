@@ -2,6 +2,7 @@
 
 GATE_BUILD := $(BUILD)/gate
 IVERILOG ?= iverilog
+GATE_JOBS ?= 3
 VVP ?= vvp
 
 # The netlist that synth-netlist writes, unless NETLIST names another one
@@ -29,14 +30,21 @@ GATE_VERILATOR = $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wn
 $(GATE_SYNTH_NETLIST): $(wildcard $(RTL)/*.sv $(RTL)/*.f) syn/config.mk
 	$(MAKE) --no-print-directory synth-netlist
 
+# Verilator reads the netlist with a copy of the cells for each module
+# (scripts/gate_cells.py), because its inlining time grows with the square of
+# the instances of one cell.
+$(GATE_BUILD)/cells/netlist.v: $(NETLIST) $(GATE_CELLS_2STATE) scripts/gate_cells.py
+	@mkdir -p $(@D)
+	$(PYTHON) scripts/gate_cells.py $(NETLIST) $@ $(@D)/cells.v $(GATE_CELLS_2STATE)
+
 # No -y here: a module missing from the netlist must fail the build, not
 # come from the RTL.
-$(GATE_BUILD)/top/Vtb_psb_top: $(NETLIST) $(GATE_TOP_DEPS)
+$(GATE_BUILD)/top/Vtb_psb_top: $(GATE_BUILD)/cells/netlist.v $(GATE_TOP_DEPS)
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	($(GATE_VERILATOR) --top-module tb_psb_top -DPSB_LARGE -DPSB_NETLIST --Mdir $(@D) \
-		dv/gate/netlist.vlt $(TOP_PKGS) $(GATE_MACROS) $(GATE_CELLS_2STATE) $(NETLIST) $(TOP_DV) && \
-		$(MAKE) -j 2 -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
+		dv/gate/netlist.vlt $(TOP_PKGS) $(GATE_MACROS) $(GATE_BUILD)/cells/cells.v $< $(TOP_DV) && \
+		$(MAKE) -j $(GATE_JOBS) -C $(@D) -f Vtb_psb_top.mk Vtb_psb_top) \
 		> $(GATE_BUILD)/top.build.log 2>&1 || { tail -n 40 $(GATE_BUILD)/top.build.log; exit 1; }; \
 	echo "netlist-test: build $$(( $$(date +%s) - start )) s"
 
