@@ -90,15 +90,27 @@ if {[current_design] eq "psb_top_large"} {
   set_input_delay -max [expr {0.30 * $clk_period}] -clock core_clock $reset_in
   set_input_delay -min 30 -clock core_clock $reset_in
 
+  # At the top, the flop on the other side of a unit port sits behind the
+  # same balanced clock tree as our own flops, so the ports are timed against
+  # a virtual clock that arrives one clock tree late. Its early and late
+  # source latencies are the insertion delays that the routed
+  # psb_bchdec_syn measured at the fast and slow corners, so that neither
+  # corner is timed against a clock earlier or later than it can see.
+  create_clock -name unit_clock -period $clk_period
+  # Network latency on a virtual clock is dropped once the flow propagates
+  # the clocks after CTS, so this is given as source latency.
+  set_clock_latency -source -early 60 [get_clocks unit_clock]
+  set_clock_latency -source -late 123 [get_clocks unit_clock]
+
   # A unit's inputs come from another unit of the subsystem and its outputs
   # go to one. We give each end of such a path 40% of the cycle, which
   # leaves 20% for the wire between two blocks, as at the top's flash and
   # host ports. The hold side is a fast flop's clock-to-output (30 ps) at
   # the inputs and the receiving flop's hold and skew (30 ps) at the outputs.
-  set_input_delay -max [expr {0.40 * $clk_period}] -clock core_clock $unit_in
-  set_input_delay -min 30 -clock core_clock $unit_in
-  set_output_delay -max [expr {0.40 * $clk_period}] -clock core_clock [all_outputs]
-  set_output_delay -min -30 -clock core_clock [all_outputs]
+  set_input_delay -max [expr {0.40 * $clk_period}] -clock unit_clock $unit_in
+  set_input_delay -min 30 -clock unit_clock $unit_in
+  set_output_delay -max [expr {0.40 * $clk_period}] -clock unit_clock [all_outputs]
+  set_output_delay -min -30 -clock unit_clock [all_outputs]
 
   # The power-good lines of psb_pwrmon go straight into its synchronizer, as
   # explained above for the top.

@@ -207,6 +207,19 @@ minimum of 30 ps, and every output the same 40% with a minimum of -30 ps.
 That leaves a fifth of the cycle for the wire between two units. The reset
 keeps the top's budget and the power-good lines stay untimed.
 
+At the top, the flop on the other side of a unit port sits behind the same
+balanced clock tree as the unit's own flops. A port timed against the ideal
+clock edge would launch or capture a whole clock tree early, so the unit
+ports are timed against a virtual clock (`unit_clock`) of the same period
+whose source latency stands for that tree. Its early latency is 60 ps and
+its late latency 123 ps, the clock insertion delays of the routed
+`psb_bchdec_syn` at the fast and slow corners, so neither corner is timed
+against a clock that it cannot see. For example, an input that loads a flop
+directly is launched at least 60 + 30 ps after the edge, and an output must
+hold until 123 + 30 ps after it. Hold repair aims 20 ps above zero, because
+the routed parasitics cost up to 16 ps of hold slack against the estimate
+that the repair after global routing works from.
+
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
 area and the macro count. `syn/pnr_check.py` reads that report, the
@@ -223,7 +236,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 43% | +283.8 | +35.2 | +470.2 | +20.5 | 0 | 0 | pass |
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | | | | | | | | | stopped in clock tree synthesis, see below |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
 | `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
