@@ -237,7 +237,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | 0 | 0 | pass |
-| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | | | | | | | | | stopped in clock tree synthesis, see below |
+| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
 | `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
@@ -276,12 +276,14 @@ Slacks are in picoseconds, from the block's own `make pnr UNIT=<block>` run
 and its check, with clocks propagated and parasitics from the routed
 design. A block without figures has not finished a run.
 
-`psb_bchenc` stops in clock tree synthesis. The lane captures the page
-header (`i_job_hdr`) straight into `hdr_r`, and once the clock tree is in,
-663 of those flops miss hold by up to 106.9 ps against the 30 ps minimum
-input delay, because the port's clock is ideal and the flop's clock comes
-through the tree. Hold repair inserted 2,012 buffers, reached the flow's
-buffer limit (RSZ-0060) with -70.8 ps left, and stopped the run.
+Hold repair is where the unit ports cost most. `psb_bchenc` captures the
+page header (`i_job_hdr`) straight into `hdr_r`, and timed against the ideal
+clock edge its 663 flops missed hold by up to 106.9 ps once the clock tree
+was in, which took hold repair past the flow's buffer limit (RSZ-0060). With
+the unit clock it takes 1,224 hold buffers in clock tree synthesis and 51
+after global routing, most of them on `hdr_r` at the slow corner.
+`psb_bchdec_syn` takes 1,020 and 11, most of them on its syndrome outputs,
+which come straight from flops and must hold until the late unit clock.
 
 `psb_fq_die` stopped in pin placement at 40% utilization, because its 2,976
 ports need more edge positions than the die had (the flow asked for a
