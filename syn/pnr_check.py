@@ -7,11 +7,14 @@ from pathlib import Path
 
 SIGNOFF_LINES = [
     (re.compile(r"^(WC|BC) (setup|hold) slack (-?\d+(?:\.\d+)?)$"), "slack"),
+    (re.compile(r"^(WC|BC) (setup|hold) slack at own latency [\d.]+ [\d.]+ (-?\d+(?:\.\d+)?)$"),
+     "own"),
     (re.compile(r"^unrouted nets (\d+)$"), "unrouted"),
     (re.compile(r"^core area (\d+(?:\.\d+)?)$"), "core"),
     (re.compile(r"^macros (\d+)$"), "macros"),
 ]
 SLACKS = ["WC setup", "WC hold", "BC setup", "BC hold"]
+OWN_SLACKS = [f"{key} own" for key in SLACKS]
 
 
 class CheckError(Exception):
@@ -39,12 +42,14 @@ def signoff(text):
             if match:
                 if kind == "slack":
                     figures[f"{match[1]} {match[2]}"] = float(match[3])
+                elif kind == "own":
+                    figures[f"{match[1]} {match[2]} own"] = float(match[3])
                 else:
                     figures[kind] = float(match[1])
                 break
         else:
             raise CheckError(f"unparsed line in 6_pnr_signoff.rpt: {line!r}")
-    for key in SLACKS + ["unrouted", "core", "macros"]:
+    for key in SLACKS + OWN_SLACKS + ["unrouted", "core", "macros"]:
         if key not in figures:
             raise CheckError(f"no {key} in 6_pnr_signoff.rpt")
     return figures
@@ -93,6 +98,8 @@ def check(work, block):
     for key in SLACKS:
         if row[key] < 0:
             faults.append(f"{key} slack {row[key]:+.1f} ps")
+        if row[f"{key} own"] < 0:
+            faults.append(f"{key} slack {row[f'{key} own']:+.1f} ps at the block's own clock latency")
     if row["unrouted"]:
         faults.append(f"{row['unrouted']:.0f} unrouted nets")
     if row["drc"]:
@@ -105,21 +112,22 @@ def main():
         sys.exit("usage: pnr_check.py WORK_FOLDER BLOCK...")
     work = Path(sys.argv[1])
     print("| Block | Cells | Macros | Core (µm²) | Util. | WC setup | WC hold | BC setup | "
-          "BC hold | Unrouted | DRC | Run time | Peak memory | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+          "BC hold | Own latency | Unrouted | DRC | Run time | Peak memory | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     failed = 0
     for block in sys.argv[2:]:
         try:
             row, faults = check(work, block)
         except CheckError as error:
-            print(f"| {block} |" + " |" * 12 + f" FAIL: {error} |")
+            print(f"| {block} |" + " |" * 13 + f" FAIL: {error} |")
             failed += 1
             continue
         result = "PASS" if not faults else "FAIL: " + ", ".join(faults)
         failed += bool(faults)
         print(f"| {block} | {row['cells']:,} | {row['macros']:.0f} | {row['core']:,.0f} | "
               f"{row['util']:.0f}% | {row['WC setup']:+.1f} | {row['WC hold']:+.1f} | "
-              f"{row['BC setup']:+.1f} | {row['BC hold']:+.1f} | {row['unrouted']:.0f} | "
+              f"{row['BC setup']:+.1f} | {row['BC hold']:+.1f} | "
+              f"{min(row[key] for key in OWN_SLACKS):+.1f} | {row['unrouted']:.0f} | "
               f"{row['drc']} | {row['time'] / 60:.0f} min | {row['memory']:.1f} GB | {result} |")
     print(f"pnr: {'FAIL' if failed else 'PASS'} ({failed} of {len(sys.argv) - 2} blocks failing)")
     sys.exit(1 if failed else 0)

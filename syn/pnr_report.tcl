@@ -47,4 +47,34 @@ foreach inst [$block getInsts] {
   }
 }
 puts $rpt "macros $macros"
+
+# The unit clock's two latencies cover both corners at once. We also time
+# each corner with the unit clock at that corner's own insertion delay
+# range, which is what a balanced tree at the top gives, because a block
+# whose tree is deeper than the unit clock's late figure would otherwise
+# pass input setup and output hold optimistically.
+if {[llength [get_clocks -quiet unit_clock]] > 0} {
+  foreach corner $::env(CORNERS) {
+    set scene [sta::find_scene $corner]
+    sta::redirect_string_begin
+    report_clock_latency -clocks core_clock -scenes $scene -digits 1
+    set text [sta::redirect_string_end]
+    if {![regexp {([\d.]+)\s+([\d.]+) latency} $text -> early late]} {
+      puts $rpt "$corner clock latency unreadable"
+      continue
+    }
+    set_clock_latency -source -early $early [get_clocks unit_clock]
+    set_clock_latency -source -late $late [get_clocks unit_clock]
+    foreach {check delay} {setup max hold min} {
+      set ends [find_timing_paths -path_delay $delay -scenes $scene \
+        -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $ends] == 0} {
+        puts $rpt "$corner $check at own latency none"
+        continue
+      }
+      set slack [sta::format_time [[lindex $ends 0] slack] 1]
+      puts $rpt "$corner $check slack at own latency $early $late $slack"
+    }
+  }
+}
 close $rpt

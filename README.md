@@ -222,11 +222,15 @@ that the repair after global routing works from.
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
-area and the macro count. `syn/pnr_check.py` reads that report, the
-synthesis statistics, the router's last violation count and the run times,
-prints one row per block, and fails on a missing report or line, an
+area and the macro count. It then times each corner once more with the
+unit clock at the block's own insertion delay range at that corner, which
+is what a balanced tree at the top gives, and writes those four slacks too
+(the worst of them is the table's own latency column). `syn/pnr_check.py`
+reads that report, the synthesis statistics, the router's last violation
+count and the run times, prints one row per block, and fails on a missing
+report or line, an
 unrouted net, a router DRC violation, or negative setup or hold slack at
-either corner.
+either corner, in either timing.
 
 One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
 past about 50,000 cells is laid out as its large submodules first and then
@@ -234,25 +238,25 @@ as the rest of the unit, with those submodules placed in it as macros from
 their abstracts. Every block keeps its large-build sizes. The two decoders
 are identical, and so are the two encoder lanes, so one of each is laid out.
 
-| Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Unrouted nets | DRC | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | 0 | 0 | pass |
-| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | not reached in the run time |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | stopped in global routing when the run time ran out |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | stopped in pin placement at 40%, and at 30% in global routing when the run time ran out |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | not reached in the run time |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | not reached in the run time |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 |  | 15 | | | | | | | | | not reached in the run time |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 |  | 26 | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 |  | 2 | | | | | | | | | not reached in the run time |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 |  | 20 | | | | | | | | | not reached in the run time |
-| `psb_fence` | none | 12,792 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_pwrmon` | none | 8,847 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_seq` | ENTRIES = 8192 | 6,242 |  | 0 | | | | | | | | | not reached in the run time |
-| `psb_wcq` | ENTRIES = 8192 | 4,706 |  | 36 | | | | | | | | | not reached in the run time |
+| Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,365 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
+| `psb_bchenc` | M = 14, T = 16 | 9,402 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 | 33,973 | 0 | 12,447 | 43% after CTS | | | | | | | | stopped in detailed routing, see below |
+| `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 |  | 0 | | | | | | | | | | stopped in global routing when the run time ran out |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 |  | 0 | | | | | | | | | | stopped in pin placement at 40%, and at 30% in global routing when the run time ran out |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,419 |  | 15 | | | | | | | | | | not reached in the run time |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,908 |  | 26 | | | | | | | | | | not reached in the run time |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,817 |  | 2 | | | | | | | | | | not reached in the run time |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 |  | 20 | | | | | | | | | | not reached in the run time |
+| `psb_fence` | none | 12,792 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_pwrmon` | none | 8,847 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_seq` | ENTRIES = 8192 | 6,242 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_wcq` | ENTRIES = 8192 | 4,706 |  | 36 | | | | | | | | | | not reached in the run time |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -284,6 +288,18 @@ the unit clock it takes 1,224 hold buffers in clock tree synthesis and 51
 after global routing, most of them on `hdr_r` at the slow corner.
 `psb_bchdec_syn` takes 1,020 and 11, most of them on its syndrome outputs,
 which come straight from flops and must hold until the late unit clock.
+
+`psb_bchdec_chien` has a deeper clock tree than the unit clock assumes
+(141 to 174 ps at BC and 225 to 265 ps at WC, estimated after global
+routing). Its `i_lam` inputs took 2,069 hold buffers in clock tree
+synthesis, which lengthen the input paths, and after global routing
+`o_res_mask[40]` still missed WC setup by 13.0 ps, because it is captured
+on the early 60 ps edge while it launches from a flop 225 ps or more late.
+The detailed router had 10,800 violations after its first pass and was
+still near 7,000 in its second after 50 minutes at 14.0 GB, and the run was
+stopped there to free the run slot for the flash queue blocks. A block with
+a tree that deep needs unit clock figures of its own, and the own latency
+timing of the check would then show whether they cover it.
 
 `psb_fq_die` stopped in pin placement at 40% utilization, because its 2,976
 ports need more edge positions than the die had (the flow asked for a
