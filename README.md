@@ -194,6 +194,10 @@ fixed seeds that target uses.
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
+The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
+synthesis run on the RTL before the phase budget rule and the generation
+check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
+through `make synth` since.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
