@@ -326,7 +326,7 @@ was stopped in global routing.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn` and `psb_bchenc` are laid out and pass. `psb_bchdec_chien` stopped in detailed routing with about 7,000 router violations left, and after global routing it missed WC setup by 13.0 ps because its clock tree is deeper than the unit clock assumes. The other blocks have not finished a run, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn` and `psb_bchenc` are laid out and pass. `psb_bchdec_chien` stopped in detailed routing with about 7,000 router violations left, and after global routing it missed WC setup by 13.0 ps because its clock tree is deeper than the unit clock assumes. `psb_fq_die` has a combinational path from its `i_count` inputs through a 64-to-1 mux and a compare to `o_fetch_valid`, which misses WC setup by 63.4 ps after placement against the unit budgets and needs a flop in the RTL. The other blocks have not finished a run, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
