@@ -185,7 +185,7 @@ fixed seeds that target uses.
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +943.2 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[11]` (37 cells deep), +1,016.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[334]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,627.0 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (23 cells deep). `u_ckpt.u_chain`: +1,935.1 ps. `u_seq.u_chain`: +2,426.7 ps. Tag stream in `u_rdma`: +1,982.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
-| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,054 cycles after the line dropped, with the dump and the entry status as the model predicts. Build 1,344 s, of which Verilator took 617 s and 7.6 GB (235 MB of C++ in 666 files) and the C++ compile with three jobs the rest, run 54 s. The RTL seals 151,910 cycles after the line dropped on the same seed, with or without the fakeram tiles (see the known issues) | `netlist-test` (outside CI) |
+| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,054 cycles after the line dropped, with the dump and the entry status as the model predicts. Build 1,337 s, of which Verilator took 573 s and 7.6 GB (235 MB of C++ in 666 files) and the C++ compile with three jobs the rest, run 64 s. The RTL seals 151,910 cycles after the line dropped on the same seed, with or without the fakeram tiles (see the known issues) | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 43 s at 4.2 GB, run 61 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
