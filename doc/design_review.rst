@@ -118,8 +118,9 @@ First review
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
        (no negative setup slack at the slow corner before placement). Of
        the decoder's layout blocks only the syndromes are routed
-       (``make pnr UNIT=psb_bchdec_syn``, +283.8 ps setup at WC), and the
-       Berlekamp-Massey and Chien blocks are not laid out yet
+       (``make pnr UNIT=psb_bchdec_syn``, +204.1 ps setup at WC). The Chien
+       block was stopped in detailed routing, and the Berlekamp-Massey
+       block is not laid out yet
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
