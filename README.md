@@ -245,7 +245,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,172 | 33,973 | 0 | 12,447 | 43% after CTS | | | | | | | | stopped in detailed routing, see below |
 | `psb_bchdec_bm` | M = 14, T = 16 | 27,008 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 393 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% after CTS | | | | | | | | in detailed routing when the run time ran out, see below |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,175 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | fails WC setup on `i_count` to `o_fetch_valid`, see below |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,411 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
@@ -310,17 +310,17 @@ port and the output. Laid out alone, that path gets the rest of the cycle
 after both 40% budgets, and it misses WC setup by 53.2 ps (29.6 ps at the
 block's own clock latency). The fix belongs in the RTL.
 
-`psb_fq_done` passed clock tree synthesis with 1,051 hold buffers and
-global routing with no setup or hold violation left. The detailed router
-went from 9,838 violations after its first pass to 2,593 after its third,
-and it was still running when the run time ran out.
+`psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
+detailed router needs the longest of the routed blocks, from 9,838
+violations after the first pass to none, and the whole run takes 81
+minutes at a peak of 7.2 GB.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn` and `psb_bchenc` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes, and `psb_fq_done` was still in detailed routing when the run time ran out. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes |
