@@ -207,24 +207,24 @@ module psb_bchdec #(
       .SHORT_MSG_BITS(SHORT_MSG_BITS),
       .PARITY_BITS   (PARITY_BITS)
   ) u_chien (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_lam_valid  (lam_valid),
-      .o_lam_ready  (lam_ready),
-      .i_lam        (lam),
-      .i_lam_deg    (lam_deg),
-      .i_lam_fail   (lam_fail),
-      .i_lam_zero   (lam_zero),
-      .i_lam_short  (lam_short),
-      .o_res_valid  (res_valid),
-      .o_res_fail   (res_fail),
-      .o_res_nerr   (res_nerr),
-      .o_res_short  (res_short),
-      .o_res_entries(res_entries),
-      .i_res_index  (read_entry_r[INDEX_W-1:0]),
-      .o_res_beat   (res_beat),
-      .o_res_mask   (res_mask),
-      .i_res_pop    (res_pop)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_lam_valid     (lam_valid),
+      .o_lam_ready     (lam_ready),
+      .i_lam           (lam),
+      .i_lam_deg       (lam_deg),
+      .i_lam_fail      (lam_fail),
+      .i_lam_zero      (lam_zero),
+      .i_lam_short     (lam_short),
+      .o_res_valid     (res_valid),
+      .o_res_fail      (res_fail),
+      .o_res_nerr      (res_nerr),
+      .o_res_short     (res_short),
+      .o_res_entries   (res_entries),
+      .i_res_next_index(read_entry_nxt[INDEX_W-1:0]),
+      .o_res_beat      (res_beat),
+      .o_res_mask      (res_mask),
+      .i_res_pop       (res_pop)
   );
 
   // Readout. A read is issued only when the queue has room for it, counting

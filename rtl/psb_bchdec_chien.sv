@@ -33,7 +33,7 @@ module psb_bchdec_chien #(
     output logic [          7:0] o_res_nerr,
     output logic                 o_res_short,
     output logic [  ENTRY_W-1:0] o_res_entries,
-    input  logic [  INDEX_W-1:0] i_res_index,
+    input  logic [  INDEX_W-1:0] i_res_next_index,
     output logic [MSG_IDX_W-1:0] o_res_beat,
     output logic [   BEAT_W-1:0] o_res_mask,
     input  logic                 i_res_pop
@@ -113,6 +113,9 @@ module psb_bchdec_chien #(
   logic [   ENTRY_W-1:0] bank_entries_r [  2];
   logic                  write_bank_r;
   logic                  read_bank_r;
+  logic                  read_bank_nxt;
+  logic [ MSG_IDX_W-1:0] res_beat_r;
+  logic [    BEAT_W-1:0] res_mask_r;
   logic [           1:0] reserved_r;
   logic [           1:0] reserved_nxt;
 
@@ -299,13 +302,26 @@ module psb_bchdec_chien #(
     reserved_nxt = reserved_r + 2'(load) - 2'(i_res_pop);
   end
 
+  assign read_bank_nxt = read_bank_r ^ i_res_pop;
+
   assign o_res_valid = bank_valid_r[read_bank_r];
   assign o_res_fail = bank_fail_r[read_bank_r];
   assign o_res_nerr = bank_nerr_r[read_bank_r];
   assign o_res_short = bank_short_r[read_bank_r];
   assign o_res_entries = bank_entries_r[read_bank_r];
-  assign o_res_beat = bank_beat_r[read_bank_r][i_res_index];
-  assign o_res_mask = bank_mask_r[read_bank_r][i_res_index];
+
+  // Current list entry. We fetch it a cycle ahead from the bank and index
+  // that the readout will hold next, so the entry mux sits between the
+  // ports and a flop instead of between two ports. The copy is reloaded every
+  // cycle, which also picks up entries that the search wrote into a bank
+  // before the bank turned valid.
+  always_ff @(posedge i_clk) begin
+    res_beat_r <= bank_beat_r[read_bank_nxt][i_res_next_index];
+    res_mask_r <= bank_mask_r[read_bank_nxt][i_res_next_index];
+  end
+
+  assign o_res_beat = res_beat_r;
+  assign o_res_mask = res_mask_r;
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -327,7 +343,7 @@ module psb_bchdec_chien #(
       tally_valid_r <= run_r;
       bank_valid_r  <= bank_valid_nxt;
       write_bank_r  <= write_bank_r ^ finish;
-      read_bank_r   <= read_bank_r ^ i_res_pop;
+      read_bank_r   <= read_bank_nxt;
       reserved_r    <= reserved_nxt;
     end
   end
@@ -366,6 +382,30 @@ module psb_bchdec_chien #(
   a_count_bound :
   assert property (p_count_bound)
   else $error("psb_bchdec_chien more roots than the locator degree");
+
+  // A bank only takes entries while it is not valid and never in the cycle
+  // of its finish, so the copy fetched a cycle ahead is never older than the
+  // bank it is read from.
+  property p_write_before_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) write_entry |-> !bank_valid_r[write_bank_r] && !finish;
+  endproperty
+  a_write_before_valid :
+  assert property (p_write_before_valid)
+  else $error("psb_bchdec_chien entry written into a bank that is valid or finishing");
+
+  // The copy must equal a direct read at the index the readout holds now
+  logic [INDEX_W-1:0] held_index_r;
+
+  always_ff @(posedge i_clk) held_index_r <= i_res_next_index;
+
+  property p_entry_current;
+    @(posedge i_clk) disable iff (!i_rst_n) o_res_valid |->
+        (o_res_beat == bank_beat_r[read_bank_r][held_index_r]) &&
+        (o_res_mask == bank_mask_r[read_bank_r][held_index_r]);
+  endproperty
+  a_entry_current :
+  assert property (p_entry_current)
+  else $error("psb_bchdec_chien registered list entry differs from its bank");
 
   property p_entry_room;
     @(posedge i_clk) disable iff (!i_rst_n) write_entry |-> (32'(entries_r) < T);
