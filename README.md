@@ -195,9 +195,10 @@ fixed seeds that target uses.
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
-synthesis run on the RTL before the phase budget rule and the generation
-check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
-through `make synth` since.
+synthesis run on the RTL before these changes, which have not been through
+`make synth` since: the phase budget rule and the generation check in
+`psb_seq`, `psb_seq_chain` and `psb_ckpt`, and the registered result entry
+of `psb_bchdec_chien`.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
@@ -314,6 +315,15 @@ stopped there to free the run slot for the flash queue blocks. A block with
 a tree that deep needs unit clock figures of its own, and the own latency
 timing of the check would then show whether they cover it.
 
+The path of that miss has since been cut in the RTL, and the block has not
+been laid out again. The readout used to pass its list index in the same
+cycle that it read the entry, so the 32-to-1 entry mux ran from
+`i_res_index` straight to `o_res_beat` and `o_res_mask`. The readout now
+passes the index it will hold in the next cycle (`i_res_next_index`), and
+the block loads that entry, from the bank it will read after a pop, into a
+register that feeds both outputs. The decoder's ports see the same values
+in the same cycles as before.
+
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
 perimeter of 285.7 µm against 281.6 µm). It routes clean, but
@@ -333,7 +343,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. That input-to-output path has since been replaced by a register, and the block has not been laid out again. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
