@@ -172,7 +172,7 @@ fixed seeds that target uses.
 | Small dump, 40 entries (16 pages) | none | sealed 42,326 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 151,910 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
-| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
+| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 140,249 cycles against at least 252,480 for one decoder (1.80 times as long); decoders 0 and 1 took 31 and 29 page reads and had one open 98.8% and 93.0% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 183,118 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,978 cycles (one decoder: at least 269,312), with the decoders busy 87.2% and 60.2% | `top-large_resume` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged in cycle 57,840 of the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` and again in `make test` after the budget rule of the phase budgets section | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
