@@ -172,7 +172,7 @@ fixed seeds that target uses.
 | Small dump, 40 entries (16 pages) | none | sealed 42,326 cycles after the line dropped | `top-smoke_dump` |
 | Large build, 375 entries, two lanes | completes | sealed 151,910 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
-| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
+| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 140,249 cycles against at least 252,480 for one decoder (1.80 times as long); decoders 0 and 1 took 31 and 29 page reads and had one open 98.8% and 93.0% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 183,118 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,978 cycles (one decoder: at least 269,312), with the decoders busy 87.2% and 60.2% | `top-large_resume` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged in cycle 57,840 of the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` and again in `make test` after the budget rule of the phase budgets section | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
@@ -195,9 +195,10 @@ fixed seeds that target uses.
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
-synthesis run on the RTL before the phase budget rule and the generation
-check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
-through `make synth` since.
+synthesis run on the RTL before these changes, which have not been through
+`make synth` since: the phase budget rule and the generation check in
+`psb_seq`, `psb_seq_chain` and `psb_ckpt`, and the registered result entry
+of `psb_bchdec_chien`.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
@@ -314,6 +315,15 @@ stopped there to free the run slot for the flash queue blocks. A block with
 a tree that deep needs unit clock figures of its own, and the own latency
 timing of the check would then show whether they cover it.
 
+The path of that miss has since been cut in the RTL, and the block has not
+been laid out again. The readout used to pass its list index in the same
+cycle that it read the entry, so the 32-to-1 entry mux ran from
+`i_res_index` straight to `o_res_beat` and `o_res_mask`. The readout now
+passes the index it will hold in the next cycle (`i_res_next_index`), and
+the block loads that entry, from the bank it will read after a pop, into a
+register that feeds both outputs. The decoder's ports see the same values
+in the same cycles as before.
+
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
 perimeter of 285.7 µm against 281.6 µm). It routes clean, but
@@ -333,7 +343,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. That input-to-output path has since been replaced by a register, and the block has not been laid out again. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
