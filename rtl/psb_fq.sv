@@ -104,6 +104,7 @@ module psb_fq #(
   logic       [ POOL_LIST_W-1:0]                   fetch_index;
   logic       [     BLOCK_W-1:0]                   fetch_block;
   logic       [   DIE_SLOTS-1:0][POOL_COUNT_W-1:0] pool_count;
+  logic                                            pool_count_write;
   reserve_t   [    RESERVES-1:0]                   pool_reserve;
   logic       [POOL_PAGES_W-1:0]                   pool_pages;
 
@@ -168,6 +169,7 @@ module psb_fq #(
       .i_fetch_index(fetch_index),
       .o_fetch_block(fetch_block),
       .o_count      (pool_count),
+      .o_count_write(pool_count_write),
       .o_reserve    (pool_reserve),
       .o_pool_pages (pool_pages),
       .o_pool_ok    (o_pool_ok)
@@ -196,6 +198,7 @@ module psb_fq #(
       .o_fetch_index    (fetch_index),
       .i_fetch_block    (fetch_block),
       .i_count          (pool_count),
+      .i_count_write    (pool_count_write),
       .i_reserve        (pool_reserve),
       .i_pool_pages     (pool_pages),
       .o_lane_job_valid (o_lane_job_valid),

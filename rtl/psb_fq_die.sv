@@ -34,6 +34,7 @@ module psb_fq_die
     output logic     [ POOL_LIST_W-1:0]                   o_fetch_index,
     input  logic     [     BLOCK_W-1:0]                   i_fetch_block,
     input  logic     [   DIE_SLOTS-1:0][POOL_COUNT_W-1:0] i_count,
+    input  logic                                          i_count_write,
     input  reserve_t [    RESERVES-1:0]                   i_reserve,
     input  logic     [POOL_PAGES_W-1:0]                   i_pool_pages,
 
@@ -73,6 +74,10 @@ module psb_fq_die
   refill_state_e                                      refill_state_r;
   refill_state_e                                      refill_state_nxt;
   logic          [     SLOT_AW-1:0]                   refill_slot_r;
+  logic          [     SLOT_AW-1:0]                   pick_slot;
+  logic          [     SLOT_AW-1:0]                   look_slot;
+  logic                                               has_block_r;
+  logic                                               count_stale_r;
   logic          [   DIE_SLOTS-1:0]                   refill_mask;
   logic                                               reserve_hit;
   logic          [   RESERVE_W-1:0]                   reserve_index;
@@ -105,8 +110,14 @@ module psb_fq_die
     end
   end
 
-  assign o_fetch_valid = refill_state_r == R_LOOK &&
-      position_r[refill_slot_r] < i_count[refill_slot_r];
+  // The pool compare is registered a cycle ahead of the look, from the slot
+  // being picked in R_IDLE, because i_count comes from outside and
+  // o_fetch_valid drives the pool RAM enable. A count written in the cycle
+  // before the look is missing from that compare, so the look waits a cycle.
+  assign pick_slot = SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'(refill_mask)));
+  assign look_slot = refill_state_r == R_IDLE ? pick_slot : refill_slot_r;
+
+  assign o_fetch_valid = refill_state_r == R_LOOK && !count_stale_r && has_block_r;
   assign o_fetch_slot = DIE_SLOT_W'(refill_slot_r);
   assign o_fetch_index = POOL_LIST_W'(position_r[refill_slot_r]);
 
@@ -158,7 +169,7 @@ module psb_fq_die
       R_LOOK: begin
         if (o_fetch_valid) begin
           if (i_fetch_ready) refill_state_nxt = R_DATA;
-        end else begin
+        end else if (!count_stale_r) begin
           refill_state_nxt = R_IDLE;
           if (reserve_hit) begin
             state_nxt[refill_slot_r]        = DS_RESERVE;
@@ -205,6 +216,8 @@ module psb_fq_die
       pool_left_r    <= '0;
       refill_state_r <= R_IDLE;
       refill_slot_r  <= '0;
+      has_block_r    <= 1'b0;
+      count_stale_r  <= 1'b0;
       retired_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
@@ -216,8 +229,9 @@ module psb_fq_die
       pool_left_r    <= pool_left_nxt;
       refill_state_r <= refill_state_nxt;
       retired_r      <= retired_nxt;
-      if (refill_state_r == R_IDLE)
-        refill_slot_r <= SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'(refill_mask)));
+      has_block_r    <= position_r[look_slot] < i_count[look_slot];
+      count_stale_r  <= i_count_write;
+      if (refill_state_r == R_IDLE) refill_slot_r <= pick_slot;
     end
   end
 
@@ -289,6 +303,18 @@ module psb_fq_die
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_place && refill_state_r != R_IDLE |-> i_place_slot != refill_slot_r)
   else $error("psb_fq_die placement on the die being refilled");
+
+  // The registered compare equals the live one in every look that uses it.
+  // Only a count write can make them differ, and the look then waits.
+  a_look_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_state_r == R_LOOK && !count_stale_r |->
+      has_block_r == (position_r[refill_slot_r] < i_count[refill_slot_r]))
+  else $error("psb_fq_die refill decided on a stale pool count");
+
+  a_look_waits_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_stale_r |=> !count_stale_r)
+  else $error("psb_fq_die refill look held by back-to-back count writes");
 `endif
 
 endmodule

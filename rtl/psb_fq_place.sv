@@ -40,6 +40,7 @@ module psb_fq_place
     output logic     [ POOL_LIST_W-1:0]                   o_fetch_index,
     input  logic     [     BLOCK_W-1:0]                   i_fetch_block,
     input  logic     [   DIE_SLOTS-1:0][POOL_COUNT_W-1:0] i_count,
+    input  logic                                          i_count_write,
     input  reserve_t [    RESERVES-1:0]                   i_reserve,
     input  logic     [POOL_PAGES_W-1:0]                   i_pool_pages,
 
@@ -510,6 +511,7 @@ module psb_fq_place
       .o_fetch_index  (o_fetch_index),
       .i_fetch_block  (i_fetch_block),
       .i_count        (i_count),
+      .i_count_write  (i_count_write),
       .i_reserve      (i_reserve),
       .i_pool_pages   (i_pool_pages),
       .o_state        (die_state_r),

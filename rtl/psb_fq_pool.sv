@@ -36,6 +36,7 @@ module psb_fq_pool
     output logic [    BLOCK_W-1:0] o_fetch_block,
 
     output logic     [   DIE_SLOTS-1:0][POOL_COUNT_W-1:0] o_count,
+    output logic                                          o_count_write,
     output reserve_t [    RESERVES-1:0]                   o_reserve,
     output logic     [POOL_PAGES_W-1:0]                   o_pool_pages,
     output logic                                          o_pool_ok
@@ -198,8 +199,10 @@ module psb_fq_pool
     end
   end
 
-  assign o_count   = count_r;
-  assign o_reserve = reserve_r;
+  // count_r takes a written value at the end of this cycle
+  assign o_count_write = win_state_r == W_ACCESS && win_is_count && win_slot_ok && win_write_r;
+  assign o_count       = count_r;
+  assign o_reserve     = reserve_r;
 
   // enabled dies
   for (genvar slot = 0; slot < DIE_SLOTS; slot++) begin : g_enabled
