@@ -623,6 +623,56 @@ task automatic case_count_above_16();
   case_end();
 endtask
 
+// A POOL_COUNT write between the pick of a die and its look. ARM sends every
+// die to refill, and we sweep the write over that walk, so that one die
+// flips between an empty list and one block while it is being looked at.
+// a_look_current in psb_fq_die checks each look, and the case checks that
+// the sweep hit the window and that every walk ends.
+task automatic case_count_write_in_refill();
+  localparam int TARGET_WORD = WIN_COUNT_BASE + 2;
+  int turned_before;
+  int turned;
+  case_begin("count_write_in_refill");
+  reset_dut();
+  pace_full();
+  no_failures();
+  cfg_defaults();
+  geometry(MAX_CHANNELS'(1), 4, 2);
+  pool_clear();
+  pool_fill(1);
+  reserve_set(0, 0, 0, 3000);
+  reserve_set(1, 0, 1, 3001);
+  pool_load();
+  turned_before = seen_turned_looks;
+
+  for (int delay = 0; delay < 24 && !case_stop; delay++) begin
+    for (int blocks = 0; blocks < 2 && !case_stop; blocks++) begin
+      mode = MODE_IDLE;
+      win_write_word(TARGET_WORD, 32'(blocks));
+      mode = MODE_ARMED;
+      steps(delay);
+      win_write_word(TARGET_WORD, 32'(1 - blocks));
+      steps(POOL_SETTLE);
+      for (int d = 0; d < MAX_DIES; d++) begin
+        if (dut.u_place.u_die.state_r[d] == psb_fq_pkg::DS_REFILL)
+          fail($sformatf("c0 d%0d still waits for a block, write %0d cycles after ARM", d, delay));
+      end
+    end
+  end
+  turned = seen_turned_looks - turned_before;
+  note($sformatf("%0d looks turned by a count write under them", turned));
+  if (turned == 0) fail("no count write landed between a pick and its look");
+
+  // a normal dump afterwards
+  mode = MODE_IDLE;
+  pool_fill(2);
+  pool_load();
+  arm();
+  run_dump(10, 1, 1, 1'b1, 400_000);
+  resume_reads(8, 200_000);
+  case_end();
+endtask
+
 // Pool lists on disabled dies must not count or be used
 task automatic case_disabled_pool();
   case_begin("disabled_pool");

@@ -398,6 +398,22 @@ module tb_psb_fq #(
   int                      seen_no_space = 0;
   int                      seen_abandons = 0;
   int                      seen_idle_samples = 0;
+  int                      seen_held_looks = 0;
+  int                      seen_turned_looks = 0;
+
+  // Refill looks held for a count written under them, and those of them in
+  // which the write turned the pool compare. No port shows when a die is
+  // looked at, so this one reads the die refill inside the DUT.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_place.u_die.count_stale_r &&
+        dut.u_place.u_die.refill_state_r.name() == "R_LOOK") begin
+      seen_held_looks++;
+      if (dut.u_place.u_die.has_block_r !=
+          (dut.u_place.u_die.position_r[dut.u_place.u_die.refill_slot_r] <
+           dut.u_place.u_die.i_count[dut.u_place.u_die.refill_slot_r]))
+        seen_turned_looks++;
+    end
+  end
 
   `include "psb_fq_model.svh"
   `include "psb_fq_cases.svh"
@@ -458,6 +474,7 @@ module tb_psb_fq #(
     case_free_steps();
     case_disabled_pool();
     case_count_above_16();
+    case_count_write_in_refill();
     case_seal_retarget();
     case_seal_three_fails();
     case_seal_four_fails();
@@ -479,6 +496,8 @@ module tb_psb_fq #(
              seen_program_beats, seen_decoder_beats, seen_retargets, seen_reserve_programs);
     $display("%0d blocks abandoned, %0d pages given up, %0d unplaced for space", seen_abandons,
              seen_gave_up, seen_no_space);
+    $display("%0d refill looks held for a count write, %0d of them turned by it", seen_held_looks,
+             seen_turned_looks);
     failed = 0;
     for (int i = 0; i < num_cases; i++) begin
       if (case_fails[i] != 0) begin
