@@ -217,22 +217,22 @@ m02   resume  psb_resume_scan.sv       375   data     top-resume_basic     kille
 m03   resume  psb_resume_scan.sv       501   data     top-resume_damage    equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
-m07   fq      psb_fq_die.sv            91    data     top-one_channel      killed
-m08   ckpt    psb_ckpt_journal.sv      272   data     top-all_classes      killed
-m10   fq      psb_fq_pool.sv           187   data     top-regs_cases       killed
+m07   fq      psb_fq_die.sv            96    data     top-one_channel      killed
+m08   ckpt    psb_ckpt_journal.sv      275   data     top-all_classes      killed
+m10   fq      psb_fq_pool.sv           188   data     top-regs_cases       killed
 m11   fq      psb_fq_read.sv           198   data     top-regs_cases       killed
 m12   rdma    psb_rdma.sv              425   data     top-large_read_turns killed
 m13   regs    psb_regs_cfg.sv          293   data     top-regs_cases       killed
 m14   resume  psb_resume_table.sv      320   data     top-regs_cases       killed
 m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
-m16   fq      psb_fq.sv                350   control  top-dram_error       killed
+m16   fq      psb_fq.sv                353   control  top-dram_error       killed
 m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
 m19   resume  psb_resume_table.sv      135   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
-m23   seq     psb_seq.sv               255   control  top-resume_stop      killed
-m24   fq      psb_fq_place.sv          320   control  top-dram_error       killed
+m23   seq     psb_seq.sv               257   control  top-resume_stop      killed
+m24   fq      psb_fq_place.sv          321   control  top-dram_error       killed
 m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
 m26   regs    psb_regs.sv              512   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
