@@ -196,8 +196,9 @@ The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL before the phase budget rule and the generation
-check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
-through `make synth` since.
+check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, and before the
+registered pool compare in `psb_fq_die`, which have not been through
+`make synth` since.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
@@ -260,7 +261,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | fails WC setup on `i_count` to `o_fetch_valid`, see below |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
@@ -316,12 +317,16 @@ timing of the check would then show whether they cover it.
 
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
-perimeter of 285.7 µm against 281.6 µm). It routes clean, but
-`o_fetch_valid` is a compare of `position_r` against the pool count that
+perimeter of 285.7 µm against 281.6 µm). It routes clean, but in that run
+`o_fetch_valid` was a compare of `position_r` against the pool count that
 `i_count` supplies for the slot being refilled, with no flop between the
-port and the output. Laid out alone, that path gets the rest of the cycle
-after both 40% budgets, and it misses WC setup by 53.2 ps (29.6 ps at the
-block's own clock latency). The fix belongs in the RTL.
+port and the output. Laid out alone, that path got the rest of the cycle
+after both 40% budgets, and it missed WC setup by 53.2 ps (29.6 ps at the
+block's own clock latency). The RTL now registers that compare when the
+refill picks the die, so `o_fetch_valid` comes from flops, and a
+`POOL_COUNT` write in the cycle before the look holds the look for one
+cycle (`i_count_write`, one more port). The block has not been laid out
+again since.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router needs the longest of the routed blocks, from 9,838
@@ -333,7 +338,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`. The RTL no longer has that path, and the block has not been laid out since. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
