@@ -180,7 +180,7 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 249 s run on the RTL of this README) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 252 s run on the RTL of this README) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,403 s in three simulator runs of 666 to 668 trials, on the RTL of this README, with the `make test` build of the eight-core clean-clone CI run). Of the trials, 667 were repeat dumps (325 from SEALED, 342 from IDLE), whose first dump was left incomplete by a failed seal in 199 and a page not placed in 239, and otherwise by an energy cut. The setups counted 294 energy cuts and 516 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 134, 76, 85, 172 and 373 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (217, 92, 84, 383, 230), in programs of those pages (43, 19, 10, 74, 50), with a retarget pending (112), between seal copies (53), between pages (1), before the first page (21), after the seal (204) and after a seal that failed (12). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (53, 39, 66, 209, 132), in programs (11, 11, 12, 36, 24), with a retarget pending (51), between seal copies (24), between pages (3), before the first page (12), after the seal (110) and after a seal that failed (3). Three runs split the trials differently from the four of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most, and the whole run peaked at 1.6 GB in the OpenSTA step | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
@@ -194,11 +194,16 @@ fixed seeds that target uses.
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
+The power-cut, coverage, mutation and CI time figures were measured before
+the registered pool compare in `psb_fq_die` and have not been run since.
+With that change, `top-smoke_dump`, `top-large_dump` and `measure-dump`
+seal in the same cycle as before, `top-power_cut_short` agrees at 50 of 50,
+and the five fq rows of the mutation table are still killed.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL before these changes, which have not been through
 `make synth` since: the phase budget rule and the generation check in
-`psb_seq`, `psb_seq_chain` and `psb_ckpt`, and the registered result entry
-of `psb_bchdec_chien`.
+`psb_seq`, `psb_seq_chain` and `psb_ckpt`, the registered result entry of
+`psb_bchdec_chien` and the registered pool compare in `psb_fq_die`.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
@@ -261,7 +266,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | fails WC setup on `i_count` to `o_fetch_valid`, see below |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
@@ -326,12 +331,16 @@ in the same cycles as before.
 
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
-perimeter of 285.7 µm against 281.6 µm). It routes clean, but
-`o_fetch_valid` is a compare of `position_r` against the pool count that
+perimeter of 285.7 µm against 281.6 µm). It routes clean, but in that run
+`o_fetch_valid` was a compare of `position_r` against the pool count that
 `i_count` supplies for the slot being refilled, with no flop between the
-port and the output. Laid out alone, that path gets the rest of the cycle
-after both 40% budgets, and it misses WC setup by 53.2 ps (29.6 ps at the
-block's own clock latency). The fix belongs in the RTL.
+port and the output. Laid out alone, that path got the rest of the cycle
+after both 40% budgets, and it missed WC setup by 53.2 ps (29.6 ps at the
+block's own clock latency). The RTL now registers that compare when the
+refill picks the die, so `o_fetch_valid` comes from flops, and a
+`POOL_COUNT` write in the cycle before the look holds the look for one
+cycle (`i_count_write`, one more port). The block has not been laid out
+again since.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router needs the longest of the routed blocks, from 9,838
@@ -343,7 +352,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. That input-to-output path has since been replaced by a register, and the block has not been laid out again. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path, and neither block has been laid out since. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
