@@ -44,7 +44,9 @@ package psb_model_pkg;
   // The phase budgets run on cycles, which the model does not count, so a
   // test that lets one expire gives the point it reached: forced_count
   // dump entries before the DRAIN budget ran out, or forced_journal journal
-  // pages issued before the JOURNAL budget did.
+  // pages issued before the JOURNAL budget did. In a repeat dump
+  // forced_count counts only entries that are not inherited, because the
+  // budget never skips an inherited one.
   // limit_journal caps the journal pages issued at journal_limit, for a
   // dump whose program failures used up room that the pool count shows.
   typedef struct {

@@ -167,6 +167,50 @@ module tb_psb_model;
     cfg.forced_journal = 5;
     dump = psb_model::predict_dump(cfg, entries, errors);
     expect_value("JOURNAL budget at the last page, truncated", dump.journal_truncated, 0);
+    repeat_budget_case();
+  endfunction
+
+  // A DRAIN budget that runs out in a repeat dump among inherited entries.
+  // G loses data pages 2 and 3, so entries 8 to 15 come back to G + 1
+  // between inherited ones, and G + 1 dumps 3 of them before the expiry.
+  function automatic void repeat_budget_case();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump first;
+    model_dump second;
+
+    cfg = chain_config();
+    cfg.generation = 60;
+    entry_range(0, 39, entries);
+    first = psb_model::predict_dump(cfg, entries, errors);
+    psb_model::mark_unplaced(first, 2);
+    psb_model::mark_unplaced(first, 3);
+    expect_value("G with pages 2 and 3 not placed, skipped", first.skipped, 8);
+    expect_value("G with pages 2 and 3 not placed, a fault starts a repeat",
+                 psb_model::repeat_on_fault(first), RP_REPEAT);
+
+    cfg.force_count = 1;
+    cfg.forced_count = 3;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("G + 1, inherited", second.inherited, 32);
+    expect_value("G + 1, own entries dumped", count_code(second, 8, 10, ST_PERSISTED), 3);
+    expect_value("G + 1, own entries skipped", count_code(second, 11, 15, ST_SKIPPED), 5);
+    expect_value("G + 1, inherited after the cut", count_code(second, 16, 39, ST_PERSISTED), 24);
+    expect_value("G + 1, first skipped entry", psb_model::class_cut_arg(second), 11);
+    expect_value("G + 1, D", second.first_seq, first.data_end);
+    expect_value("G + 1, data pages", second.data_pages, 1);
+    expect_value("G + 1, persisted", second.persisted, 35);
+    expect_value("G + 1, skipped", second.skipped, 5);
+
+    cfg.forced_count = 0;
+    second = psb_model::predict_repeat(first, cfg, entries, errors);
+    expect_value("G + 1 cut at its first own entry, skipped", second.skipped, 8);
+    expect_value("G + 1 cut at its first own entry, class cut", psb_model::class_cut_arg(second),
+                 8);
+    expect_value("G + 1 cut at its first own entry, data pages", second.data_pages, 0);
+    expect_value("G + 1 cut at its first own entry, inherited kept",
+                 count_code(second, 16, 39, ST_PERSISTED), 24);
   endfunction
 
   // The example of the specification: G persists entries 0 to 899 in pages
