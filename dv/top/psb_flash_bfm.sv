@@ -409,7 +409,12 @@ module psb_flash_bfm
       // read data, in command order
       if (o_fr_tvalid && i_fr_tready) read_pos++;
       if (reading && read_pos == read_beats.size()) begin
-        statuses.push_back('{read_tag, 0, read_die, -1});
+        bit fail;
+
+        // draw only when asked, so that other tests keep their random sequence
+        fail = 0;
+        if (flash_read_fail_pct != 0) fail = urand_pct() < flash_read_fail_pct;
+        statuses.push_back('{read_tag, fail, read_die, -1});
         reading = 0;
       end
       if (!reading && reads.size() != 0 && cycle >= reads[0].ready_at) begin

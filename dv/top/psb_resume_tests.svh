@@ -469,3 +469,114 @@ task automatic test_resume_unplaced();
   restart_for_resume(scan);
   resume_and_check(scan, 1);
 endtask
+
+// Flash reads at the ports, with the cycle in which their status was taken
+
+typedef struct {
+  bit [26:0]       addr;
+  bit              trailer;
+  longint unsigned cmd_cycle;
+  longint unsigned sts_cycle;
+} read_record_t;
+
+read_record_t read_records[$];
+int read_record_open[int];
+bit read_record_on;
+
+always @(posedge clk) begin
+  if (read_record_on && rst_n) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      int key;
+      if (fc_sts_valid[chan] && fc_sts_ready[chan]) begin
+        key = chan * 256 + int'(fc_sts[chan].tag);
+        if (read_record_open.exists(key)) begin
+          read_records[read_record_open[key]].sts_cycle = cycle;
+          read_record_open.delete(key);
+        end
+      end
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
+        key = chan * 256 + int'(fc_cmd[chan].tag);
+        read_record_open[key] = read_records.size();
+        read_records.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
+                                            fc_cmd[chan].page),
+                                 fc_cmd[chan].op == FOP_READ_TRAILER, cycle, 0});
+      end
+    end
+  end
+end
+
+// Page reads followed on their die by a trailer read further on in the same
+// block, which is the walk going on after a page of its own block was
+// picked. That trailer read must not be commanded before the page read's
+// status was taken.
+function automatic int trailers_behind_pages(string label);
+  int found;
+  found = 0;
+  foreach (read_records[index]) begin
+    if (read_records[index].trailer) continue;
+    for (int later = index + 1; later < read_records.size(); later++) begin
+      if (read_records[later].addr[26:21] != read_records[index].addr[26:21]) continue;
+      if (read_records[later].trailer && read_records[later].addr[20:9] ==
+          read_records[index].addr[20:9] && read_records[later].addr[8:0] >
+          read_records[index].addr[8:0]) begin
+        found++;
+        if (read_records[index].sts_cycle == 0 ||
+            read_records[later].cmd_cycle <= read_records[index].sts_cycle)
+          tb_error($sformatf("%s: trailer read of %s in cycle %0d, page read of %s open till %0d",
+                             label, addr_text(read_records[later].addr),
+                             read_records[later].cmd_cycle, addr_text(read_records[index].addr),
+                             read_records[index].sts_cycle));
+      end
+      break;
+    end
+  end
+  return found;
+endfunction
+
+// A whole dump in one block of one die, resumed twice without a reset in
+// between. Every page of pass 2 sits on the walk's channel, so a page read
+// can only be picked while the walk waits for one of the eight slots, and
+// the walk's next trailer read on that die then queues behind it. In the
+// first run every read status carries the fail bit, which resume ignores.
+task automatic test_resume_read_order();
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  bit [26:0] where[int];
+
+  default_config();
+  cfg.generation = 660;
+  for (int index = 0; index < 36; index++) begin
+    entries.push_back('{index * 7 + 5, index % 4, 64'(index) << 24, index});
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (dump.n >= pages_per_block)
+    tb_fail($sformatf("the dump needs %0d pages, the block has %0d", dump.n + 1, pages_per_block));
+  erase_all();
+  blocks.push_back('{0, 0, 200});
+  preload_dump(dump, blocks, where);
+  scan.delete();
+  scan.push_back('{0, 0, 200});
+  scan.push_back('{1, 0, 200});
+  restart_for_resume(scan);
+
+  for (int run = 0; run < 2; run++) begin
+    string label;
+    int behind;
+    int full;
+    label = (run == 0) ? "read status fail set" : "second RESUME without a reset";
+    flash_read_fail_pct = (run == 0) ? 100 : 0;
+    read_records.delete();
+    read_record_open.delete();
+    read_record_on = 1;
+    resume_and_check(scan, 1);
+    read_record_on = 0;
+    behind = trailers_behind_pages(label);
+    full = 0;
+    foreach (read_records[index]) if (!read_records[index].trailer) full++;
+    $display("[%0d] %s: %0d reads, %0d of them in full, %0d trailer reads behind a page read of their block",
+             cycle, label, read_records.size(), full, behind);
+    if (behind == 0) tb_error($sformatf("%s: the walk never went on behind a page read", label));
+  end
+  flash_read_fail_pct = 0;
+endtask

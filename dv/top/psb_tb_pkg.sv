@@ -182,6 +182,9 @@ package psb_tb_pkg;
   int flash_fw_idle_pct = 5;
   int flash_fr_idle_pct = 5;
   int flash_sts_idle_pct = 10;
+  // Percentage of read statuses returned with the fail bit set, which
+  // resume must ignore
+  int flash_read_fail_pct = 0;
   int flash_dies = 4;
   bit [15:0] flash_chan_enable = 16'hFFFF;
   bit flash_check_pool = 1;

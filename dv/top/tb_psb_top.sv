@@ -685,7 +685,8 @@ module tb_psb_top;
       "freeze_refusal",
       "freeze_journal_cut",
       "chain_write_fault",
-      "large_first_tie"
+      "large_first_tie",
+      "resume_read_order"
   };
 
 `ifdef PSB_NETLIST
@@ -793,5 +794,6 @@ module tb_psb_top;
   `PSB_TEST(freeze_journal_cut)
   `PSB_TEST(chain_write_fault)
   `PSB_TEST(large_first_tie)
+  `PSB_TEST(resume_read_order)
 
 endmodule

@@ -363,3 +363,10 @@ top-chain_write_fault: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-large_first_tie: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_first_tie,large,73,+timeout=8000000)
+
+# Resume read order behind page reads, and read statuses with the fail bit
+TOP_TESTS += top-resume_read_order
+.PHONY: top-resume_read_order
+
+top-resume_read_order: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_read_order,small,82,+timeout=2000000)
