@@ -596,6 +596,43 @@ task automatic test_budget_journal();
     tb_error($sformatf("JOURNAL budget in the tag pages: %0d of 8 journal pages", issued));
 endtask
 
+// A JOURNAL budget of one or two cycles runs out before the first journal
+// page. The log must hold exactly the fault, JOURNAL_TIMEOUT and
+// JOURNAL_TRUNC with one stamp, and SEALED, in that order. A zero budget
+// is refused at the register.
+task automatic test_budget_journal_early();
+  int expected[] = '{EV_FAULT, EV_JOURNAL_TIMEOUT, EV_JOURNAL_TRUNC, EV_SEALED};
+  longint unsigned length;
+  int issued;
+
+  default_config();
+  bring_up();
+  u_apb.expect_error(1, REG_JOURNAL_BUDGET, 0);
+  u_apb.expect_read(REG_JOURNAL_BUDGET, 1048576);
+
+  for (int budget = 1; budget <= 2; budget++) begin
+    string label;
+    beat_t seal[];
+    bit in_order;
+    label = $sformatf("JOURNAL budget %0d", budget);
+    journal_budget_run(label, 640 + budget, budget, 1, 1, length, issued);
+    if (issued != 0) tb_error($sformatf("%s: %0d journal pages issued", label, issued));
+    if (!budget_seal(640 + budget, seal)) tb_fail($sformatf("%s: no seal on flash", label));
+    if (!payload_word(seal, 1) [32])
+      tb_error($sformatf("%s: the seal does not mark the journal truncated", label));
+
+    in_order = irq_seen_last.size() == expected.size();
+    foreach (irq_seen_last[index]) begin
+      if (index < expected.size() && irq_seen_last[index].code != expected[index]) in_order = 0;
+    end
+    if (in_order && irq_seen_last[1].stamp != irq_seen_last[2].stamp) in_order = 0;
+    if (!in_order)
+      tb_error($sformatf(
+               "%s: the log is not FAULT, JOURNAL_TIMEOUT and JOURNAL_TRUNC with one stamp, SEALED",
+               label));
+  end
+endtask
+
 // Seal
 
 // The budget runs out while SEAL waits for the pages before the seal, or

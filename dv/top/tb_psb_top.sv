@@ -686,7 +686,8 @@ module tb_psb_top;
       "freeze_journal_cut",
       "chain_write_fault",
       "large_first_tie",
-      "resume_read_order"
+      "resume_read_order",
+      "budget_journal_early"
   };
 
 `ifdef PSB_NETLIST
@@ -795,5 +796,6 @@ module tb_psb_top;
   `PSB_TEST(chain_write_fault)
   `PSB_TEST(large_first_tie)
   `PSB_TEST(resume_read_order)
+  `PSB_TEST(budget_journal_early)
 
 endmodule

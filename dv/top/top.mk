@@ -370,3 +370,10 @@ TOP_TESTS += top-resume_read_order
 
 top-resume_read_order: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,resume_read_order,small,82,+timeout=2000000)
+
+# JOURNAL budgets that run out before the first journal page
+TOP_TESTS += top-budget_journal_early
+.PHONY: top-budget_journal_early
+
+top-budget_journal_early: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_early,small,81,+timeout=4000000)
