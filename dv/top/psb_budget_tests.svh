@@ -491,6 +491,186 @@ task automatic test_large_budget_drain();
     tb_error($sformatf("large DRAIN budget: %0d of 400 entries dumped, not cut in the middle", cut));
 endtask
 
+// DRAIN budget in a repeat dump
+
+// Own entries of a repeat dump dumped before the first of them that its
+// seal skips. Every later own entry must be skipped too, and every entry
+// that the dump inherits must keep the code of the previous dump wherever
+// it falls. after counts the inherited entries behind the cut in drain
+// order.
+function automatic int repeat_budget_cut(string label, model_dump previous,
+                                         model_entry_t entries[$], beat_t seal[],
+                                         output int after);
+  model_entry_t order[$];
+  int dumped;
+  bit cut;
+  budget_order(entries, order);
+  dumped = 0;
+  cut = 0;
+  after = 0;
+  foreach (order[index]) begin
+    bit [1:0] status;
+    bit [1:0] earlier;
+    int entry;
+    entry = order[index].entry;
+    status = payload_word(seal, SEAL_STATUS_FIRST + entry / 32) [2*(entry%32)+:2];
+    earlier = previous.status[entry];
+    if (earlier == ST_PERSISTED || earlier == ST_POISONED) begin
+      if (status != earlier)
+        tb_error($sformatf("%s: inherited entry %0d at drain position %0d has status %0d, was %0d",
+                           label, entry, index, status, earlier));
+      if (cut) after++;
+      continue;
+    end
+    if (status == ST_SKIPPED) cut = 1;
+    else if (cut)
+      tb_error($sformatf("%s: own entry %0d at drain position %0d has status %0d after the cut",
+                         label, entry, index, status));
+    else dumped++;
+  end
+  return dumped;
+endfunction
+
+// A chain of G and G + 1 under one DRAIN budget, which only an IDLE write
+// can change and which would then end the chain. Data pages of G listed in
+// unplaced fail on every try, so their entries come back to G + 1 between
+// inherited ones. From the fault that starts G + 1 until cycle hold of its
+// DRAIN, the DRAM model keeps ARREADY low. Once the record pipeline is
+// full, that stalls the walk at one of G + 1's own entries, while inherited
+// ones need no read. The flash command queues hold their ready low over
+// the same cycles, so that no program can be placed ahead of its data.
+task automatic repeat_budget_run(string label, bit [31:0] generation, int count, int budget,
+                                 int unplaced[$], int hold, output int dumped, output int after);
+  irq_target_t targets[$];
+  model_entry_t entries[$];
+  model_dump first;
+  model_dump second;
+  beat_t seal[];
+  longint unsigned drain_at;
+  longint unsigned pulse;
+  log_record_t entry;
+  int timeouts;
+  int own;
+  int idle;
+
+  // G, with nothing skipped for the budget unless no page fails
+  dump_knobs();
+  default_config();
+  cfg.generation = generation;
+  budget_bring_up(0);
+  u_apb.write(REG_DRAIN_BUDGET, budget);
+  foreach (unplaced[index]) fail_rules.push_back('{generation, unplaced[index], PT_DATA, 4,
+                                                   FAIL_ERASED});
+  budget_fault(count, targets, entries);
+  wait_mode(MODE_SEALED, 2000000);
+  fail_rules.delete();
+  if (!budget_seal(generation, seal)) tb_fail($sformatf("%s: no seal of G on flash", label));
+  read_event_count(EV_DRAIN_TIMEOUT, timeouts);
+  if (unplaced.size() == 0) begin
+    cfg.force_count = 1;
+    cfg.forced_count = budget_cut($sformatf("%s G", label), entries, seal);
+  end else if (timeouts != 0) begin
+    tb_error($sformatf("%s: G timed out in DRAIN, the budget of %0d is too short for it", label,
+                       budget));
+  end
+  $display("[%0d] %s: DRAIN of G lasted %0d cycles, budget %0d", cycle, label,
+           budget_entered(MODE_JOURNAL) - budget_entered(MODE_DRAIN), budget);
+  first = psb_model::predict_dump(cfg, entries, dram_errors);
+  foreach (unplaced[index]) psb_model::mark_unplaced(first, unplaced[index]);
+  check_chain_dump(first, $sformatf("%s G", label));
+  if (psb_model::repeat_on_fault(first) != RP_REPEAT)
+    tb_fail($sformatf("%s: the model starts no repeat dump after G", label));
+
+  // G + 1 from SEALED
+  power_return();
+  drain_log_quiet();
+  targets.push_back(target(EV_REPEAT_DUMP, mode_set(MODE_SHED), 32'h1FFF, ARG_VALUE, first.n,
+                           first.n, 1));
+  targets.push_back(target(EV_DRAIN_TIMEOUT, mode_set(MODE_DRAIN), 32'h1FFF, ARG_PAGES, 0, 0, 1));
+  targets.push_back(target(EV_CLASS_CUT, mode_set(MODE_DRAIN), 32'h0003_1FFF, ARG_VALUE, 0, 0, 1));
+  targets.push_back(target(EV_SEALED, mode_set(MODE_SEALED), 32'h1FFF, ARG_VALUE, 0, 0, 1));
+
+  // G counted some of these events too
+  foreach (targets[index]) u_apb.write(REG_EVENT_COUNT0 + 16'(4 * targets[index].code), 0);
+  u_apb.write(REG_EVENT_STATUS, 32'hFFFF_FFFF);
+  irq_prepare(1, targets);
+  budget_history_reset();
+  u_dram.ar_hold_first = cycle + 1;
+  u_dram.ar_hold_last = '1;
+  idle = flash_cmd_idle_pct;
+  flash_cmd_idle_pct = 100;
+  u_pmic.power_fail(2'b01);
+  while (top_mode != MODE_DRAIN) begin
+    @(posedge clk);
+    if (cycle > fault_cycle + 200000) tb_fail($sformatf("%s: G + 1 never reached DRAIN", label));
+  end
+  drain_at = cycle;
+  u_dram.ar_hold_last = drain_at + longint'(hold);
+  while (top_mode != MODE_SEALED) begin
+    @(posedge clk);
+    if (cycle == drain_at + longint'(hold)) flash_cmd_idle_pct = idle;
+    if (cycle > drain_at + 2000000) tb_fail($sformatf("%s: G + 1 never sealed", label));
+  end
+  flash_cmd_idle_pct = idle;
+  if (!budget_seal(generation + 1, seal)) tb_fail($sformatf("%s: no seal of G + 1", label));
+  dumped = repeat_budget_cut(label, first, entries, seal, after);
+  own = count - first.persisted - first.poisoned;
+  cfg.force_count = 1;
+  cfg.forced_count = dumped;
+  second = psb_model::predict_repeat(first, cfg, entries, dram_errors);
+  foreach (targets[index]) begin
+    if (targets[index].code == EV_CLASS_CUT)
+      targets[index].first = 32'(psb_model::class_cut_arg(second));
+    if (targets[index].code == EV_SEALED) targets[index].first = second.n;
+    targets[index].second = targets[index].first;
+  end
+  check_chain_dump(second, $sformatf("%s G + 1", label));
+  irq_check(label, 1, targets);
+  foreach (irq_seen_last[index]) begin
+    bit known;
+    known = 0;
+    foreach (targets[target_index]) if (targets[target_index].code == irq_seen_last[index].code)
+      known = 1;
+    if (irq_seen_last[index].code == EV_FAULT) known = irq_seen_last[index].mode == MODE_SEALED;
+    if (!known)
+      tb_error($sformatf("%s: unexpected log entry %s", label, entry_text(irq_seen_last[index])));
+  end
+
+  // the time-out in cycle B + 1 of DRAIN, with G + 1 cut between its own
+  // entries
+  if (budget_pulse(EV_DRAIN_TIMEOUT, pulse, entry))
+    budget_length(label, "DRAIN_TIMEOUT", budget_entered(MODE_DRAIN), pulse, budget);
+  $display("[%0d] %s: G + 1 inherits %0d entries and dumps %0d of its %0d own, %0d inherited entries walked after the cut, DRAIN %0d cycles",
+           cycle, label, second.inherited, dumped, own, after,
+           budget_entered(MODE_JOURNAL) - budget_entered(MODE_DRAIN));
+  if (second.inherited != first.persisted + first.poisoned)
+    tb_error($sformatf("%s: the model inherits %0d entries, G kept %0d", label, second.inherited,
+                       first.persisted + first.poisoned));
+  if (dumped >= own) tb_error($sformatf("%s: G + 1 skipped none of its own entries", label));
+  budget_resume(second, label);
+endtask
+
+// The budget runs out in G + 1 while the walk is still among inherited
+// entries. G loses data pages 2 to 9, so G + 1 owns the 32 entries at drain
+// positions 8 to 39 and inherits the 32 after them. The held reads stop
+// the walk inside the own entries once the record pipeline is full, past
+// cycle B. In the second chain G is cut by the budget, and G + 1 runs out
+// after its inherited entries, among its own.
+task automatic test_budget_repeat_drain();
+  int dumped;
+  int after;
+  repeat_budget_run("DRAIN budget among inherited entries", 620, 72, 200000,
+                    '{2, 3, 4, 5, 6, 7, 8, 9}, 204000, dumped, after);
+  if (after == 0)
+    tb_error("DRAIN budget among inherited entries: no inherited entry after the cut");
+  repeat_budget_run("DRAIN budget after inherited entries", 630, 80, 4000, '{}, 6000, dumped,
+                    after);
+  if (after != 0 || dumped == 0)
+    tb_error($sformatf(
+             "DRAIN budget after inherited entries: %0d own entries dumped, %0d inherited after the cut",
+             dumped, after));
+endtask
+
 // Journal
 
 // Eight journal pages, one bitmap page and two tag pages. The journal

@@ -687,7 +687,8 @@ module tb_psb_top;
       "chain_write_fault",
       "large_first_tie",
       "resume_read_order",
-      "budget_journal_early"
+      "budget_journal_early",
+      "budget_repeat_drain"
   };
 
 `ifdef PSB_NETLIST
@@ -797,5 +798,6 @@ module tb_psb_top;
   `PSB_TEST(large_first_tie)
   `PSB_TEST(resume_read_order)
   `PSB_TEST(budget_journal_early)
+  `PSB_TEST(budget_repeat_drain)
 
 endmodule

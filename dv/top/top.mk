@@ -377,3 +377,11 @@ TOP_TESTS += top-budget_journal_early
 
 top-budget_journal_early: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,budget_journal_early,small,81,+timeout=4000000)
+
+# DRAIN budgets that run out in a repeat dump, among its inherited entries
+# and after them
+TOP_TESTS += top-budget_repeat_drain
+.PHONY: top-budget_repeat_drain
+
+top-budget_repeat_drain: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_repeat_drain,small,80,+timeout=8000000)
