@@ -464,8 +464,12 @@ Pass 2 reads on both decoders
      - low
      - The claim covers only a walk that moves on, and the wait after a
        lapse is stated.
-     - none (wording)
-     - pending
+     - top ``resume_read_order`` (a whole dump in one block of one die, so
+       its page reads start only while the walk waits for a slot. In each
+       of two RESUMEs the walk's next trailer read on that die follows a
+       page read of its block 3 times, and each time it is commanded after
+       that read's status)
+     - passes
    * - 39
      - Between two pages each decoder waits for the flash read time and the
        command latency, so its use stays below one.
@@ -519,8 +523,16 @@ Pass 2 reads on both decoders
        is that of the last entry started, the fail bit of a read status is
        ignored, the beat is seen at the channel port a cycle late, and the
        waits are bounded by the eight slots and the flash reads.
-     - none (wording)
-     - pending
+     - top ``resume_read_order`` (every read status of the first RESUME
+       has the fail bit set, and a second RESUME follows without a reset,
+       both as the model predicts). The bound on the waits is the 64-cycle
+       watch of every top-level test. The pointer cannot be seen at the
+       ports, because every scan starts with no page read open, so its
+       first scan read goes to decoder 0 whatever the pointer holds. Which
+       decoder takes a scan read, the limit on a decoder's input, the
+       walk's channel between two entries and the cycle a trailer's first
+       beat is seen are inside resume and fq, and no test checks them
+     - partly
 
 Budgets and generations
 -----------------------
@@ -591,9 +603,13 @@ Budgets and generations
      - high
      - Only entries that are not inherited are skipped for the budget. The
        design already kept inherited codes, so only the text changed.
-     - none: no test lets the DRAIN budget expire while a repeat dump
-       walks inherited entries
-     - open
+     - top ``budget_repeat_drain`` (G loses eight data pages, and DRAM reads
+       and flash commands are held until the walk of G + 1 stops inside
+       its own entries past the expiry. 6 of its 32 own entries are
+       skipped and the 32 inherited entries walked after them keep their
+       codes. In a second chain the budget runs out in G + 1 after its
+       inherited entries, with 26 of 50 own entries dumped)
+     - passes
    * - 49
      - An entry decided in the expiry cycle of a DRAIN that could end in
        that cycle had two outcomes, one of them circular.
@@ -620,9 +636,12 @@ Budgets and generations
        ``JOURNAL_TRUNC`` pulses with ``JOURNAL_TIMEOUT`` in cycle B + 1, also
        when the journal has not started yet.
      - top ``budget_journal`` (both events with one stamp and the first
-       bitmap page's number). ``log_irq`` runs a JOURNAL budget of one cycle
-       but checks only the time-out, so the early case is not checked
-     - partly
+       bitmap page's number) and ``budget_journal_early`` (budgets of one
+       and two cycles time out in cycles 2 and 3 of JOURNAL before any
+       journal page, with ``JOURNAL_TRUNC`` right after the time-out, both
+       with one stamp and argument 5, the first bitmap page. The seal marks
+       the journal truncated, and a zero budget is refused)
+     - passes
    * - 52
      - After a dump with generation 0xFFFFFFFF no ARM can succeed, the
        refusal code was unclear, and the advice to keep three generations

@@ -176,6 +176,7 @@ fixed seeds that target uses.
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged in cycle 57,840 of the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` and again in `make test` after the budget rule of the phase budgets section | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
+| Budgets that run out in a repeat dump or before the first journal page, small build | outcomes the specification fixes, predicted by the model | a repeat dump whose walk is held inside its own entries past a DRAIN budget of 200,000 cycles times out in cycle 200,001, skips 6 of its 32 own entries, and the 32 inherited entries walked after the time-out keep their codes. After a budget cut of G at 4,000 cycles, G + 1 dumps 26 of its 50 own entries and times out in cycle 4,001. JOURNAL budgets of 1 and 2 cycles time out in cycles 2 and 3 before any journal page, with `JOURNAL_TRUNC` at the same stamp and the journal marked truncated in the seal | `top-budget_repeat_drain`, `top-budget_journal_early` |
 | Repeat dumps at the top of the generation range | no generation wraps, seal and resume match the model | a chain from 0xFFFFFFFE takes one repeat dump at 0xFFFFFFFF (24 entries persisted over two links) and logs `REPEAT_REFUSED` for the next fault in SEALED and in IDLE; a first dump at 0xFFFFFFFF is sealed, its repeat dump is refused and ARM is then refused with `BAD_CONFIG` | `top-generation_wrap` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
@@ -190,10 +191,14 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 43 s at 4.2 GB, run 61 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs, with other work on the remaining six cores of the machine): 61 min 2 s, lint and elab 43 s, test 2,267 s, coverage 3 s, formal 176 s, mutants 1,171 s, 7,153 CPU seconds. Eight cores (`taskset -c 0-7`, eight jobs, with the other work on the machine stopped): 21 min 48 s, lint and elab 27 s, test 764 s, coverage 3 s, formal 127 s, mutants 385 s, 7,134 CPU seconds. Both runs on the RTL and testbench of this README | `.ci/run` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs, with other work on the remaining six cores of the machine): 61 min 2 s, lint and elab 43 s, test 2,267 s, coverage 3 s, formal 176 s, mutants 1,171 s, 7,153 CPU seconds. Eight cores (`taskset -c 0-7`, eight jobs, with the other work on the machine stopped): 21 min 48 s, lint and elab 27 s, test 764 s, coverage 3 s, formal 127 s, mutants 385 s, 7,134 CPU seconds. Both runs on the RTL of this README, before the three tests named below the table | `.ci/run` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
+The coverage, mutation and CI time figures come from runs before
+`top-resume_read_order`, `top-budget_journal_early` and
+`top-budget_repeat_drain` were added. Those three take 7 s, 7 s and 25 s
+in `make test` and have not been through a `.ci/run` yet.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL before the phase budget rule and the generation
 check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
@@ -336,6 +341,6 @@ minutes at a peak of 7.2 GB.
 | Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
-| Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
+| Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
 | Netlist timing differs from the RTL in `large_dump` | on seed 21 the netlist seals 152,054 cycles after the line dropped and the RTL 151,910 (also with the fakeram tiles of `make synth-models`). With `+verilator+rand+reset+2` the testbench also drops the line one cycle later on the netlist than with `+verilator+rand+reset+0` or on the RTL, so some start state that reset leaves alone reaches the port timing before the fault. The dump, seal and entry status match the model in every run, and the cause has not been traced |
