@@ -685,7 +685,10 @@ module tb_psb_top;
       "freeze_refusal",
       "freeze_journal_cut",
       "chain_write_fault",
-      "large_first_tie"
+      "large_first_tie",
+      "resume_read_order",
+      "budget_journal_early",
+      "budget_repeat_drain"
   };
 
 `ifdef PSB_NETLIST
@@ -793,5 +796,8 @@ module tb_psb_top;
   `PSB_TEST(freeze_journal_cut)
   `PSB_TEST(chain_write_fault)
   `PSB_TEST(large_first_tie)
+  `PSB_TEST(resume_read_order)
+  `PSB_TEST(budget_journal_early)
+  `PSB_TEST(budget_repeat_drain)
 
 endmodule

@@ -363,3 +363,25 @@ top-chain_write_fault: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-large_first_tie: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_first_tie,large,73,+timeout=8000000)
+
+# Resume read order behind page reads, and read statuses with the fail bit
+TOP_TESTS += top-resume_read_order
+.PHONY: top-resume_read_order
+
+top-resume_read_order: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,resume_read_order,small,82,+timeout=2000000)
+
+# JOURNAL budgets that run out before the first journal page
+TOP_TESTS += top-budget_journal_early
+.PHONY: top-budget_journal_early
+
+top-budget_journal_early: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_early,small,81,+timeout=4000000)
+
+# DRAIN budgets that run out in a repeat dump, among its inherited entries
+# and after them
+TOP_TESTS += top-budget_repeat_drain
+.PHONY: top-budget_repeat_drain
+
+top-budget_repeat_drain: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_repeat_drain,small,80,+timeout=8000000)
