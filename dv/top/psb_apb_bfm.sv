@@ -53,6 +53,7 @@ module psb_apb_bfm
   bit busy;
   bit access_phase;
   int waited;
+  tb_random stream = new("apb");
 
   initial begin
     o_psel = 0;
@@ -118,7 +119,7 @@ module psb_apb_bfm
       o_paddr <= request.addr;
       o_pwdata <= request.write ? request.wdata : 32'h0;
       o_pstrb <= request.write ? request.strb : 4'h0;
-      o_pprot <= 3'($urandom_range(7, 0));
+      o_pprot <= 3'(stream.range(7, 0));
       busy = 1;
       access_phase = 0;
     end

@@ -37,6 +37,7 @@ module psb_dram_bfm
 
   burst_t bursts[1<<AXI_ID_W][$];
   int outstanding;
+  tb_random stream = new("dram");
 
   // Reads accepted before a reset still return their beats shortly after
   // it, which the block drops while no read of its own is out on their ID.
@@ -87,7 +88,7 @@ module psb_dram_bfm
       if (bursts[id].size() != 0 && cycle >= bursts[id][0].ready_at) ready_ids.push_back(id);
     end
     if (ready_ids.size() == 0) return -1;
-    return ready_ids[$urandom_range(ready_ids.size()-1, 0)];
+    return ready_ids[stream.range(ready_ids.size()-1, 0)];
   endfunction
 
   initial begin
@@ -163,9 +164,8 @@ module psb_dram_bfm
                    i_arid));
           break;
         end
-        bursts[i_arid].push_back('{i_araddr,
-                                   longint'(cycle) + $urandom_range(dram_latency_max, dram_latency_min),
-                                   0, 0});
+        bursts[i_arid].push_back(
+            '{i_araddr, longint'(cycle) + stream.range(dram_latency_max, dram_latency_min), 0, 0});
         if (ar_record_on) ar_records.push_back('{int'(i_arid), i_araddr, cycle});
         outstanding++;
         if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
@@ -180,13 +180,13 @@ module psb_dram_bfm
         ar_hold_request = 0;
       end
       if (cycle + 1 >= ar_hold_first && cycle + 1 <= ar_hold_last) o_arready <= 0;
-      else o_arready <= urand_pct() >= dram_ar_idle_pct;
+      else o_arready <= stream.percent() >= dram_ar_idle_pct;
     end
 
     // The beat presented holds while RREADY is low, which it is in reset
     if (!o_rvalid || i_rready) begin
       int id;
-      id = (urand_pct() >= dram_r_idle_pct) ? pick_id() : -1;
+      id = (stream.percent() >= dram_r_idle_pct) ? pick_id() : -1;
       if (id >= 0 && cycle < bursts[id][0].ready_at) id = -1;
       if (id >= 0) begin
         bit [39:0] addr;

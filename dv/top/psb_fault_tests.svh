@@ -543,7 +543,7 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   int pick;
   setup.generation = generation;
   setup.repeat_dump = repeat_dump;
-  setup.entries = repeat_dump ? $urandom_range(8, 1) : $urandom_range(8, 0);
+  setup.entries = repeat_dump ? test_stream.range(8, 1) : test_stream.range(8, 0);
   setup.journal_start = 0;
   setup.journal_end = 0;
   setup.bitmap_len = 0;
@@ -558,33 +558,33 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
   setup.first_incomplete = FIRST_ENERGY;
   setup.first_pick = 0;
   setup.first_mode = FAIL_ERASED;
-  if ($urandom_range(1, 0) == 1) begin
-    setup.journal_start = 1024 * $urandom_range(ring / 1024 - 1, 0);
-    setup.journal_end = (setup.journal_start + 1024 * $urandom_range(16, 1) -
-                         $urandom_range(1023, 0)) % ring;
+  if (test_stream.range(1, 0) == 1) begin
+    setup.journal_start = 1024 * test_stream.range(ring / 1024 - 1, 0);
+    setup.journal_end = (setup.journal_start + 1024 * test_stream.range(16, 1) -
+                         test_stream.range(1023, 0)) % ring;
   end
-  if ($urandom_range(1, 0) == 1) setup.bitmap_len = 1024 * $urandom_range(16, 1);
-  setup.previous_entries = ($urandom_range(2, 0) == 0) ? $urandom_range(4, 1) : 0;
+  if (test_stream.range(1, 0) == 1) setup.bitmap_len = 1024 * test_stream.range(16, 1);
+  setup.previous_entries = (test_stream.range(2, 0) == 0) ? test_stream.range(4, 1) : 0;
 
   if (repeat_dump) begin
-    pick = $urandom_range(5, 0);
+    pick = test_stream.range(5, 0);
     if (pick < 2) begin
-      setup.dumped = $urandom_range(setup.entries - 1, 0);
-      setup.repeat_dumped = $urandom_range(setup.entries, setup.dumped);
+      setup.dumped = test_stream.range(setup.entries - 1, 0);
+      setup.repeat_dumped = test_stream.range(setup.entries, setup.dumped);
     end else begin
       setup.first_incomplete = (pick < 4) ? FIRST_SEAL : (pick == 4) ? FIRST_DATA : FIRST_TAG;
-      setup.first_pick = $urandom_range(1, 0);
-      setup.first_mode = fail_mode_e'($urandom_range(2, 0));
+      setup.first_pick = test_stream.range(1, 0);
+      setup.first_mode = fail_mode_e'(test_stream.range(2, 0));
     end
-    setup.through_idle = $urandom_range(1, 0);
-    setup.flush_in_idle = setup.through_idle && $urandom_range(1, 0) == 1;
-  end else if (setup.entries != 0 && $urandom_range(3, 0) == 0) begin
-    setup.dumped = $urandom_range(setup.entries - 1, 0);
+    setup.through_idle = test_stream.range(1, 0);
+    setup.flush_in_idle = setup.through_idle && test_stream.range(1, 0) == 1;
+  end else if (setup.entries != 0 && test_stream.range(3, 0) == 0) begin
+    setup.dumped = test_stream.range(setup.entries - 1, 0);
   end
-  if (setup.entries != 0 && $urandom_range(3, 0) == 0) setup.poison = 1;
+  if (setup.entries != 0 && test_stream.range(3, 0) == 0) setup.poison = 1;
 
   // failures hit the dump that is cut, so G + 1 in a repeat trial
-  if ($urandom_range(4, 0) < 2) begin
+  if (test_stream.range(4, 0) < 2) begin
     types = '{PT_SEAL, PT_SEAL, PT_TAG};
     if (!repeat_dump ? setup.entries != 0 :
         setup.first_incomplete == FIRST_ENERGY ? setup.repeat_dumped > setup.dumped :
@@ -592,10 +592,10 @@ function automatic cut_setup_t random_cut_setup(bit [31:0] generation, bit [31:0
       types.push_back(PT_DATA);
     if (setup.journal_start != setup.journal_end) types.push_back(PT_JOURNAL);
     if (setup.bitmap_len != 0) types.push_back(PT_BITMAP);
-    setup.fail_ptype = types[$urandom_range(types.size()-1, 0)];
-    pick = $urandom_range(9, 0);
-    setup.fail_count = (pick < 6) ? 1 : (pick < 9) ? $urandom_range(3, 2) : 4;
-    setup.fail_mode = fail_mode_e'($urandom_range(2, 0));
+    setup.fail_ptype = types[test_stream.range(types.size()-1, 0)];
+    pick = test_stream.range(9, 0);
+    setup.fail_count = (pick < 6) ? 1 : (pick < 9) ? test_stream.range(3, 2) : 4;
+    setup.fail_mode = fail_mode_e'(test_stream.range(2, 0));
   end
   return setup;
 endfunction
@@ -940,7 +940,7 @@ task automatic repeat_first_dump(cut_setup_t setup, model_dump first, ref model_
     reopen_checks();
     if (setup.flush_in_idle) begin
       int entry;
-      entry = entries[$urandom_range(entries.size() - 1, 0)].entry;
+      entry = entries[test_stream.range(entries.size() - 1, 0)].entry;
       u_host.flush(FLUSH_START, entry);
       u_host.flush(FLUSH_DONE, entry);
       u_host.wait_idle();
@@ -1006,7 +1006,14 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   preload_cut_previous(setup.previous_entries, list);
   foreach (pool_allowed[key])
     list.push_back('{int'(key[17:14]), int'(key[13:12]), int'(key[11:0])});
-  list.shuffle();
+  for (int index = list.size() - 1; index > 0; index--) begin
+    int other;
+    scan_block_t swap;
+    other = int'(test_stream.range(index, 0));
+    swap = list[index];
+    list[index] = list[other];
+    list[other] = swap;
+  end
   wait_sweep();
   arm();
 
@@ -1014,8 +1021,8 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   u_host.wait_idle();
   if (setup.poison) begin
     bit [39:0] base;
-    base = cfg.cache_base + 40'(used[$urandom_range(used.size() - 1, 0)]) * SLOT_BYTES +
-        40'(8 * $urandom_range(SLOT_BEATS - 1, 0));
+    base = cfg.cache_base + 40'(used[test_stream.range(used.size() - 1, 0)]) * SLOT_BYTES +
+        40'(8 * test_stream.range(SLOT_BEATS - 1, 0));
     dram_errors.push_back('{base, base + 7});
   end
   u_host.listed(entries);
@@ -1160,7 +1167,7 @@ task automatic test_power_cut();
   if (!$value$plusargs("first_trial=%d", first)) first = 0;
   if (!$value$plusargs("trials=%d", trials)) trials = 20;
   if (!$value$plusargs("max_misses=%d", max_misses)) max_misses = 0;
-  if (!$value$plusargs("verilator+seed+%d", cut_seed)) cut_seed = 0;
+  cut_seed = run_seed();
   $display("power_cut: seed %0d, trials %0d on from %0d", cut_seed, trials, first);
   flash_prog_time   = 400;
   flash_prog_jitter = 100;
@@ -1187,15 +1194,15 @@ task automatic test_power_cut();
     kind = (trial % 3 == 1) ? 1 : 0;
     setup = random_cut_setup(10 + 2 * (trial - first), cfg.journal_size, kind == 1);
     cut_programs(setup, programs);
-    if (sealed_programs[kind] == 0 || $urandom_range(19, 0) == 0) begin
-      cut = '{CUT_AFTER_SEAL, $urandom_range(400, 0)};
+    if (sealed_programs[kind] == 0 || test_stream.range(19, 0) == 0) begin
+      cut = '{CUT_AFTER_SEAL, test_stream.range(400, 0)};
     end else begin
       if (seal_runs.exists(1000 * kind + programs))
         span = seal_cycles[1000*kind+programs] / seal_runs[1000*kind+programs];
       else
         span = lead_cycles[kind] / lead_runs[kind] +
             longint'(programs) * program_cycles[kind] / sealed_programs[kind];
-      cut = '{CUT_AFTER_DROP, 1 + $urandom_range(int'(span + span / 8), 0)};
+      cut = '{CUT_AFTER_DROP, 1 + test_stream.range(int'(span + span / 8), 0)};
     end
     if (setup.repeat_dump) count_kind(setup.through_idle ? "a repeat dump from IDLE" :
                                                            "a repeat dump from SEALED");

@@ -63,6 +63,7 @@ module psb_flash_bfm
   bit [7:0] read_tag;
   int read_die;
   int outstanding_here;
+  tb_random stream = new($sformatf("flash %0d", CHAN));
 
   // Fail decision for a program that finished on this channel
   function automatic bit program_fails(int die, output fail_mode_e mode);
@@ -84,8 +85,8 @@ module psb_flash_bfm
         return 1;
       end
     end
-    if (fail_random_pct > 0 && urand_pct() < fail_random_pct) begin
-      mode = fail_mode_e'($urandom_range(2, 0));
+    if (fail_random_pct > 0 && stream.percent() < fail_random_pct) begin
+      mode = fail_mode_e'(stream.range(2, 0));
       return 1;
     end
     return 0;
@@ -98,14 +99,14 @@ module psb_flash_bfm
     if (mode == FAIL_ERASED) return;
     page_copy = die_data[die];
     if (mode == FAIL_DAMAGED) begin
-      chunk = $urandom_range(CHUNKS - 1, 0);
+      chunk = stream.range(CHUNKS - 1, 0);
       for (int flip = 0; flip < 64; flip++) begin
         int position;
-        position = $urandom_range(CHUNK_BEATS * 64 - 1, 0);
+        position = stream.range(CHUNK_BEATS * 64 - 1, 0);
         page_copy[chunk*CODEWORD_BEATS+position/64][position%64] ^= 1'b1;
       end
     end else begin
-      foreach (page_copy[index]) page_copy[index] = {$urandom, $urandom};
+      foreach (page_copy[index]) page_copy[index] = {stream.word(), stream.word()};
     end
     store.pages[addr] = page_copy;
     store_state[addr] = PS_FAILED;
@@ -118,13 +119,13 @@ module psb_flash_bfm
   function automatic void leave_torn(int prog, bit [26:0] addr, int die);
     string left;
     int mode;
-    mode = $urandom_range(2, 0);
+    mode = stream.range(2, 0);
     page_copy = die_data[die];
     if (mode == 0) begin
       left = "left erased";
     end else if (mode == 1) begin
       int cut;
-      cut = $urandom_range(PAGE_BEATS - PARITY_BEATS, 0);
+      cut = stream.range(PAGE_BEATS - PARITY_BEATS, 0);
       for (int index = cut; index < PAGE_BEATS; index++) page_copy[index] = '1;
       left = $sformatf("written up to beat %0d", cut);
     end else begin
@@ -132,21 +133,21 @@ module psb_flash_bfm
       int bits;
       int weak_cells;
       int flips;
-      codeword = $urandom_range(CHUNKS, 0);
+      codeword = stream.range(CHUNKS, 0);
       bits = (codeword == CHUNKS) ? TRAILER_BITS : CHUNK_BITS;
       weak_cells = 0;
       while (weak_cells <= 2 * BCH_T) begin
         int position;
-        position = $urandom_range(bits - 1, 0);
+        position = stream.range(bits - 1, 0);
         if (!page_copy[codeword*CODEWORD_BEATS+position/64][position%64]) begin
           page_copy[codeword*CODEWORD_BEATS+position/64][position%64] = 1'b1;
           weak_cells++;
         end
       end
-      flips = $urandom_range(400, 0);
+      flips = stream.range(400, 0);
       for (int flip = 0; flip < flips; flip++) begin
         int position;
-        position = $urandom_range(PAGE_BEATS * 64 - 1, 0);
+        position = stream.range(PAGE_BEATS * 64 - 1, 0);
         page_copy[position/64][position%64] = 1'b1;
       end
       left = $sformatf(
@@ -194,7 +195,7 @@ module psb_flash_bfm
     end
     die_data[die] = page_buffer;
     die_prog[die] = prog;
-    die_done_at[die] = cycle + flash_prog_time + $urandom_range(flash_prog_jitter, 0);
+    die_done_at[die] = cycle + flash_prog_time + stream.range(flash_prog_jitter, 0);
   endfunction
 
   // Seal gate: nothing but the seal itself may be outstanding when it starts
@@ -428,15 +429,15 @@ module psb_flash_bfm
         reading  = 1;
       end
 
-      o_cmd_ready <= urand_pct() >= flash_cmd_idle_pct;
-      o_fw_tready <= urand_pct() >= flash_fw_idle_pct;
-      if (statuses.size() != 0 && (o_sts_valid && !i_sts_ready || urand_pct() >= flash_sts_idle_pct)) begin
+      o_cmd_ready <= stream.percent() >= flash_cmd_idle_pct;
+      o_fw_tready <= stream.percent() >= flash_fw_idle_pct;
+      if (statuses.size() != 0 && (o_sts_valid && !i_sts_ready || stream.percent() >= flash_sts_idle_pct)) begin
         o_sts_valid <= 1;
         o_sts <= '{tag: statuses[0].tag, fail: statuses[0].fail};
       end else begin
         o_sts_valid <= 0;
       end
-      if (reading && (o_fr_tvalid && !i_fr_tready || urand_pct() >= flash_fr_idle_pct)) begin
+      if (reading && (o_fr_tvalid && !i_fr_tready || stream.percent() >= flash_fr_idle_pct)) begin
         o_fr_tvalid <= 1;
         o_fr_tdata  <= read_beats[read_pos];
         o_fr_tlast  <= read_pos == read_beats.size() - 1;

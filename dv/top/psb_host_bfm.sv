@@ -69,6 +69,7 @@ module psb_host_bfm
   tag_item_t abandon_queue[$];
   flush_item_t flush_queue[$];
   completion_t waiting_ack[$];
+  tb_random stream = new("host");
 
   longint unsigned admitted;
   longint unsigned admits_queued;
@@ -214,7 +215,7 @@ module psb_host_bfm
   endfunction
 
   function automatic bit ready_for(longint unsigned not_before);
-    return cycle >= not_before && (host_valid_idle_pct == 0 || urand_pct() >= host_valid_idle_pct);
+    return cycle >= not_before && (host_valid_idle_pct == 0 || stream.percent() >= host_valid_idle_pct);
   endfunction
 
   // Queued requests are driven during reset as well, so that a test can
@@ -362,7 +363,7 @@ module psb_host_bfm
           o_fl_entry <= ENTRY_W'(flush_queue[0].entry);
         end else o_fl_valid <= 0;
       end
-      o_ack_ready <= urand_pct() >= host_ack_idle_pct;
+      o_ack_ready <= stream.percent() >= host_ack_idle_pct;
 
       // quiesce acknowledgment after a delay, dropped with the request
       if (!i_quiesce_req) begin

@@ -438,8 +438,8 @@ task automatic test_large_dram_errors();
   poisoned = 0;
   for (int index = 3; index < order.size(); index += order.size() / 14) begin
     base = cfg.cache_base + 40'(order[index].entry) * SLOT_BYTES +
-        40'($urandom_range(4095 - 64, 0));
-    dram_errors.push_back('{base, base + 40'($urandom_range(63, 0))});
+        40'(test_stream.range(4095 - 64, 0));
+    dram_errors.push_back('{base, base + 40'(test_stream.range(63, 0))});
     poisoned++;
   end
   base = cfg.journal_base + 40'(cfg.journal_start) + 40'h1230;

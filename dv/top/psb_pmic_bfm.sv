@@ -45,6 +45,11 @@ module psb_pmic_bfm
   // First rising edge at which the synchronizer sees the last line change
   longint unsigned last_t0;
 
+  // The glitch trains run in the calling test process, so they keep a
+  // stream apart from the one the sample process draws from
+  tb_random stream = new("pmic samples");
+  tb_random glitch_stream = new("pmic glitches");
+
   initial begin
     o_pwr_good = '0;
     o_vs_valid = 0;
@@ -86,10 +91,10 @@ module psb_pmic_bfm
       real low;
       real gap;
       logic [PG_LINES-1:0] lines;
-      low   = max_low * ($urandom_range(1000, 1) / 1001.0);
-      gap   = min_gap + (max_gap - min_gap) * ($urandom_range(1000, 0) / 1000.0);
-      lines = PG_LINES'($urandom_range(3, 1));
-      #(PERIOD * ($urandom_range(997, 3) / 1000.0));
+      low   = max_low * (glitch_stream.range(1000, 1) / 1001.0);
+      gap   = min_gap + (max_gap - min_gap) * (glitch_stream.range(1000, 0) / 1000.0);
+      lines = PG_LINES'(glitch_stream.range(3, 1));
+      #(PERIOD * (glitch_stream.range(997, 3) / 1000.0));
       o_pwr_good = o_pwr_good & ~lines;
       #(PERIOD * low);
       o_pwr_good = '1;
@@ -146,9 +151,9 @@ module psb_pmic_bfm
   function automatic int sample_code();
     int code;
     code = $floor(real'(vs_level) - bank_drop);
-    if (bank_noise > 0) code += int'($urandom_range(2 * bank_noise, 0)) - bank_noise;
-    if (glitch_pct > 0 && $urandom_range(99, 0) < glitch_pct)
-      code += $urandom_range(1, 0) ? glitch_size : -glitch_size;
+    if (bank_noise > 0) code += int'(stream.range(2 * bank_noise, 0)) - bank_noise;
+    if (glitch_pct > 0 && stream.range(99, 0) < glitch_pct)
+      code += stream.range(1, 0) ? glitch_size : -glitch_size;
     if (code < 0) code = 0;
     if (code > 4095) code = 4095;
     return code;

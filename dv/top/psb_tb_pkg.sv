@@ -104,6 +104,73 @@ package psb_tb_pkg;
     $fatal(1);
   endfunction
 
+  // Random streams. Every model and the test process draw from a stream of
+  // their own rather than from $urandom, whose one generator is shared by
+  // every process. With $urandom the values a model got depended on the
+  // order in which the simulator ran the processes that draw at the same
+  // edge, and the RTL and netlist builds order them differently. A stream is
+  // seeded from the run's seed (+verilator+seed+N) and its own name.
+  function automatic int unsigned run_seed();
+    int unsigned seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
+    return seed;
+  endfunction
+
+  class tb_random;
+    local bit [63:0] state;
+
+    function new(string name);
+      bit [63:0] name_hash;
+      name_hash = 64'hCBF2_9CE4_8422_2325;
+      foreach (name[index]) name_hash = (name_hash ^ 64'(name[index])) * 64'h0000_0100_0000_01B3;
+      state = 64'(run_seed());
+      state = next() ^ name_hash;
+    endfunction
+
+    function bit [63:0] next();
+      bit [63:0] mixed;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    function int unsigned word();
+      bit [63:0] value;
+      value = next();
+      return value[63:32];
+    endfunction
+
+    // Bounds as in $urandom_range, both included and in either order
+    function int unsigned range(int unsigned maximum, int unsigned minimum = 0);
+      bit [63:0] span;
+      if (minimum > maximum) begin
+        int unsigned swap;
+        swap = minimum;
+        minimum = maximum;
+        maximum = swap;
+      end
+      span = 64'(maximum) - 64'(minimum) + 64'd1;
+      return minimum + 32'((64'(word()) * span) >> 32);
+    endfunction
+
+    function int percent();
+      return int'(range(99, 0));
+    endfunction
+
+    function void shuffle(ref int items[$]);
+      for (int index = items.size() - 1; index > 0; index--) begin
+        int other;
+        int swap;
+        other = int'(range(index, 0));
+        swap = items[index];
+        items[index] = items[other];
+        items[other] = swap;
+      end
+    endfunction
+  endclass
+
   function automatic bit [26:0] flash_addr(int chan, int die, int block, int page);
     return {4'(chan), 2'(die), 12'(block), 9'(page)};
   endfunction
@@ -207,10 +274,6 @@ package psb_tb_pkg;
   longint unsigned fault_cycle;
   bit fault_seen;
   bit power_restored;
-
-  function automatic int urand_pct();
-    return $urandom_range(99, 0);
-  endfunction
 
   // Answer the host model expects for a completion
   typedef enum {

@@ -205,7 +205,7 @@ task automatic write_entries(int count, int class_id, ref int used[$]);
     int tries;
     tries = 0;
     do begin
-      entry = $urandom_range(ENTRIES - 1, 0);
+      entry = test_stream.range(ENTRIES - 1, 0);
       if (++tries > 100000) tb_fail("no free cache entry");
     end while (taken.exists(
         entry
@@ -214,8 +214,8 @@ task automatic write_entries(int count, int class_id, ref int used[$]);
     ));
     taken[entry] = 1;
     used.push_back(entry);
-    u_host.write(take_tag(), entry, (class_id < 0) ? $urandom_range(CLASSES - 1, 0) : class_id, {
-                 $urandom, $urandom});
+    u_host.write(take_tag(), entry, (class_id < 0) ? test_stream.range(CLASSES - 1, 0) : class_id, {
+                 test_stream.word(), test_stream.word()});
   end
 endtask
 
@@ -292,7 +292,7 @@ task automatic flush_some(ref int used[$], input int starts, input int dones, in
   int picked[$];
   foreach (used[index])
     if (u_host.entry_state[used[index]] == EN_LISTED) picked.push_back(used[index]);
-  picked.shuffle();
+  test_stream.shuffle(picked);
   if (picked.size() > starts) picked = picked[0:starts-1];
   foreach (picked[index]) u_host.flush(FLUSH_START, picked[index]);
   for (int index = 0; index < picked.size(); index++) begin
@@ -440,7 +440,7 @@ task automatic test_dram_error();
   u_host.listed(entries);
 
   for (int index = 0; index < 3; index++) begin
-    base = cfg.cache_base + 40'(used[5*index]) * SLOT_BYTES + 40'($urandom_range(4095, 0));
+    base = cfg.cache_base + 40'(used[5*index]) * SLOT_BYTES + 40'(test_stream.range(4095, 0));
     dram_errors.push_back('{base, base});
   end
   base = cfg.journal_base + 40'(cfg.journal_start) + 40'h1230;
@@ -525,7 +525,7 @@ task automatic test_fence_latency();
       arm();
       for (int tag = 0; tag < 400; tag++) u_host.admit(tag, 2 * tag);
       wait_cycles(200);
-      u_pmic.power_fail(2'b11 >> trial, 0.05 + 0.9 * ($urandom_range(100, 0) / 100.0));
+      u_pmic.power_fail(2'b11 >> trial, 0.05 + 0.9 * (test_stream.range(100, 0) / 100.0));
       t0 = u_pmic.last_t0;
       while (!fault_seen) begin
         @(posedge clk);
@@ -868,7 +868,7 @@ task automatic test_reset_cases();
   default_config();
   start_armed();
   write_entries(50, -1, used);
-  wait_cycles($urandom_range(300, 100));
+  wait_cycles(test_stream.range(300, 100));
   first_cycle_access();
 
   // mid-dump

@@ -30,7 +30,10 @@ module tb_psb_top;
 `endif
   localparam realtime PERIOD = 4ns;
 
-  logic clk;
+  // The clock starts low in its declaration, which takes effect before any
+  // process runs. Set from an initial block, a random start value of one
+  // made a falling edge at time zero and moved the cycle count by one.
+  logic clk = 1'b0;
   logic rst_n;
 
   logic [PG_LINES-1:0] pwr_good;
@@ -106,7 +109,6 @@ module tb_psb_top;
 
   // Clock, reset and cycle count. The count moves on the falling edge so
   // that every model reads the same value at the rising edge.
-  initial clk = 0;
   always #(PERIOD / 2) clk = ~clk;
   always @(negedge clk) cycle++;
 
@@ -609,6 +611,8 @@ module tb_psb_top;
   always @(posedge clk)
     if (cycle > timeout)
       tb_fail($sformatf("watchdog after %0d cycles", timeout));
+
+  tb_random test_stream = new("test");
 
   `include "psb_top_tests.svh"
   `include "psb_resume_tests.svh"
