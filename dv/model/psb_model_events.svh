@@ -78,12 +78,15 @@ class model_health;
   // Largest distance between a kept estimate and the bank's capacitance,
   // C / (x - 1) + 1 for a droop of x codes, when both readings are
   // quantized the same way. Sample noise of +-n codes can move each
-  // median by n, so the droop may read 2n further off.
+  // median by n, so the droop may read up to e = 1 + 2n codes off and the
+  // distance grows to C * e / (x - e) + 1.
   static function real tolerance(real capacitance, int current, int pulse, int noise = 0);
     real droop;
+    real error;
     droop = real'(current) * real'(pulse) / capacitance;
-    if (droop <= 1.0 + 2.0 * noise) return capacitance * 1.0e6;
-    return capacitance / (droop - 1.0 - 2.0 * noise) + 1.0;
+    error = 1.0 + 2.0 * noise;
+    if (droop <= error) return capacitance * 1.0e6;
+    return capacitance * error / (droop - error) + 1.0;
   endfunction
 
 endclass
