@@ -97,6 +97,15 @@ missing (`doc/coverage.rst`). `make test` prints the run time of each
 top-level test. The mutant copies of the RTL are built without coverage
 (`TOP_COVERAGE=0`).
 
+Every top-level test runs on a fixed seed, which the simulator gets as
+`+verilator+seed+N`. The host, APB, DRAM and PMIC models, each flash
+channel and the test process draw from random streams of their own
+(`tb_random` in `dv/top/psb_tb_pkg.sv`), seeded from that number and the
+stream's name. The stimulus of a seed therefore does not depend on the
+order in which the simulator runs the models at a clock edge, which differs
+between the RTL and netlist builds, nor on the random start values of
+`+verilator+rand+reset+2`.
+
 `make synth` takes the large build through the OpenROAD flow's synthesis on
 ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, with the flow's outputs
 under `$(BUILD)/orfs`, and then times the netlist with OpenSTA at the slow
@@ -169,24 +178,24 @@ fixed seeds that target uses.
 | Decoder, GF(2^6) t = 2 | every pattern of weight 0 to 2 matches galois | 33,088 codewords, all match | `test-bchdec-gf6` |
 | Decoder accuracy at p = 1.3e-3 | failures inside the 95% binomial interval [88, 127] | 113 of 2,000, no wrong data past BCH and CRC | `test-bch-accuracy` |
 | wcq list operations | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
-| Small dump, 40 entries (16 pages) | none | sealed 42,326 cycles after the line dropped | `top-smoke_dump` |
-| Large build, 375 entries, two lanes | completes | sealed 151,910 cycles after the line dropped | `top-large_dump` |
-| Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (8) and lane 1 (7); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
-| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 138,666 cycles against at least 252,480 for one decoder (1.82 times as long); each decoder took 30 page reads and had one open 97.1% of the pass, and no free decoder waited more than 4 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 181,534 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,341 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
-| Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,396 of 98,792 cycles) dumps 110 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,496 of 26,992 cycles) issues 6 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,618 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
-| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,839 cycles, time-out logged in cycle 57,840 of the phase), both lanes with reads outstanding at the time-out, in the clean-clone `.ci/run` and again in `make test` after the budget rule of the phase budgets section | `top-large_budget_drain` |
-| Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 70 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
+| Small dump, 40 entries (16 pages) | none | sealed 42,318 cycles after the line dropped | `top-smoke_dump` |
+| Large build, 375 entries, two lanes | completes | sealed 152,181 cycles after the line dropped | `top-large_dump` |
+| Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (9) and lane 1 (6); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
+| Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 139,165 cycles against at least 252,480 for one decoder (1.81 times as long); each decoder took 30 page reads and had one open 96.8% and 97.0% of the pass, and no free decoder waited more than 5 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 182,062 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,374 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
+| Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,465 of 98,931 cycles) dumps 114 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,485 of 26,970 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,599 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
+| DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,848 cycles, time-out logged in cycle 57,849 of the phase), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
+| Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 74 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Repeat dumps at the top of the generation range | no generation wraps, seal and resume match the model | a chain from 0xFFFFFFFE takes one repeat dump at 0xFFFFFFFF (24 entries persisted over two links) and logs `REPEAT_REFUSED` for the next fault in SEALED and in IDLE; a first dump at 0xFFFFFFFF is sealed, its repeat dump is refused and ARM is then refused with `BAD_CONFIG` | `top-generation_wrap` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 249 s run on the RTL of this README) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 202 s run on the RTL of this README) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,403 s in three simulator runs of 666 to 668 trials, on the RTL of this README, with the `make test` build of the eight-core clean-clone CI run). Of the trials, 667 were repeat dumps (325 from SEALED, 342 from IDLE), whose first dump was left incomplete by a failed seal in 199 and a page not placed in 239, and otherwise by an energy cut. The setups counted 294 energy cuts and 516 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 134, 76, 85, 172 and 373 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (217, 92, 84, 383, 230), in programs of those pages (43, 19, 10, 74, 50), with a retarget pending (112), between seal copies (53), between pages (1), before the first page (21), after the seal (204) and after a seal that failed (12). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (53, 39, 66, 209, 132), in programs (11, 11, 12, 36, 24), with a retarget pending (51), between seal copies (24), between pages (3), before the first page (12), after the seal (110) and after a seal that failed (3). Three runs split the trials differently from the four of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most, and the whole run peaked at 1.6 GB in the OpenSTA step | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +943.2 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[11]` (37 cells deep), +1,016.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[334]` | `make synth` (outside CI) |
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,627.0 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (23 cells deep). `u_ckpt.u_chain`: +1,935.1 ps. `u_seq.u_chain`: +2,426.7 ps. Tag stream in `u_rdma`: +1,982.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
-| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,054 cycles after the line dropped, with the dump and the entry status as the model predicts. Build 1,337 s, of which Verilator took 573 s and 7.6 GB (235 MB of C++ in 666 files) and the C++ compile with three jobs the rest, run 64 s. The RTL seals 151,910 cycles after the line dropped on the same seed, with or without the fakeram tiles (see the known issues) | `netlist-test` (outside CI) |
+| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Run by hand on seeds 21 to 25, each with `+verilator+rand+reset+0` and `+2`, the netlist and the RTL builds drop the line and seal in the same cycles in every run. Build 1,610 s, of which Verilator took 551 s and 7.6 GB (653 C++ files) and the C++ compile with three jobs the rest, run 51 s | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 43 s at 4.2 GB, run 61 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (3,986 of 4,020), branches 98.2% (1,324 of 1,348), both SVA cover properties hit, 63 runs of the 61 test targets that must pass, in a clean-clone `.ci/run` | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
@@ -194,6 +203,9 @@ fixed seeds that target uses.
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
+The power-cut trials and the coverage, mutation and CI time figures come
+from runs of the testbench before its models drew from random streams of
+their own, and have not been repeated since.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL before the phase budget rule and the generation
 check in `psb_seq`, `psb_seq_chain` and `psb_ckpt`, which have not been
@@ -338,4 +350,3 @@ minutes at a peak of 7.2 GB.
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
-| Netlist timing differs from the RTL in `large_dump` | on seed 21 the netlist seals 152,054 cycles after the line dropped and the RTL 151,910 (also with the fakeram tiles of `make synth-models`). With `+verilator+rand+reset+2` the testbench also drops the line one cycle later on the netlist than with `+verilator+rand+reset+0` or on the RTL, so some start state that reset leaves alone reaches the port timing before the fault. The dump, seal and entry status match the model in every run, and the cause has not been traced |
