@@ -414,7 +414,7 @@ module psb_flash_bfm
 
         // draw only when asked, so that other tests keep their random sequence
         fail = 0;
-        if (flash_read_fail_pct != 0) fail = urand_pct() < flash_read_fail_pct;
+        if (flash_read_fail_pct != 0) fail = stream.percent() < flash_read_fail_pct;
         statuses.push_back('{read_tag, fail, read_die, -1});
         reading = 0;
       end
