@@ -114,6 +114,7 @@ module psb_fq #(
   route_t                                          route;
   logic       [       LANES-1:0][    CHANNELS-1:0] route_free;
   logic       [       LANES-1:0][    CHANNELS-1:0] chan_ok;
+  logic                                            prog_next;
   logic                                            prog_valid;
   logic       [      CHAN_W-1:0]                   prog_chan;
   flash_cmd_t                                      prog_cmd;
@@ -211,6 +212,7 @@ module psb_fq #(
       .i_route_ready    (route_ready),
       .o_route          (route),
       .i_chan_ok        (chan_ok),
+      .o_prog_next      (prog_next),
       .o_prog_valid     (prog_valid),
       .o_prog_chan      (prog_chan),
       .o_prog_cmd       (prog_cmd),
@@ -288,9 +290,10 @@ module psb_fq #(
       .o_read_idle       (o_read_idle)
   );
 
-  // Command slots, programs first
+  // Command slots, programs first. A read also waits while o_prog_next is
+  // high, because placement checks the channel from a copy one cycle old.
   assign rcmd_ready = run_r && !cmd_valid_r[CHAN_IW'(rcmd_chan)] &&
-      !(prog_valid && prog_chan == rcmd_chan);
+      !(prog_valid && prog_chan == rcmd_chan) && !prog_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,6 +387,25 @@ module psb_fq #(
     ))
     else $error("psb_fq command changed while stalled");
   end
+
+  // A channel turns unusable for placement only by taking a program or a read
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sva_lane
+    for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_chan
+      a_chan_ok_falls :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+          chan_ok[lane][chan]
+      ) |-> $past(
+          prog_valid && 32'(prog_chan) == chan
+      ) || $past(
+          rcmd_valid && rcmd_ready && 32'(rcmd_chan) == chan
+      ))
+      else $error("psb_fq channel %0d lost for lane %0d without a command", chan, lane);
+    end
+  end
+
+  a_read_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rcmd_valid && rcmd_ready |-> !prog_next)
+  else $error("psb_fq read command taken while placement is about to program");
 
   // A dump page count beyond MAX_PAGES would wrap the sequence numbers
   a_seq_range :

@@ -57,6 +57,7 @@ module psb_fq_place
     input  logic      [LANES-1:0][CHANNELS-1:0] i_chan_ok,
 
     // program commands, taken at once by a free channel command slot
+    output logic                    o_prog_next,
     output logic                    o_prog_valid,
     output logic       [CHAN_W-1:0] o_prog_chan,
     output flash_cmd_t              o_prog_cmd,
@@ -158,6 +159,7 @@ module psb_fq_place
   logic                                        lane_found;
   logic        [  LANE_IW-1:0]                 lane_pick;
   logic        [DIE_SLOTS-1:0]                 own_ok;
+  logic        [    LANES-1:0][  CHANNELS-1:0] chan_ok_r;
   logic        [  SLOT_AW-1:0]                 retarget_pick;
   logic        [DIE_SLOTS-1:0]                 chan_ok_die;
   logic        [DIE_SLOTS-1:0]                 held_block;
@@ -209,8 +211,18 @@ module psb_fq_place
 
   assign arm = mode_r == MODE_IDLE && i_mode == MODE_ARMED;
 
+  // We pick and program from a copy of i_chan_ok one cycle old, so that no
+  // port reaches o_prog_valid. A channel turns unusable only when it takes a
+  // program or a read. Our own program is followed by D_SETTLE, and psb_fq
+  // takes no read while o_prog_next is high, so the copy is never stale in
+  // D_WRITE.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) chan_ok_r <= '0;
+    else chan_ok_r <= i_chan_ok;
+  end
+
   for (genvar slot = 0; slot < DIE_SLOTS; slot++) begin : g_chan_ok
-    assign chan_ok_die[slot] = i_chan_ok[lane_r][slot/MAX_DIES];
+    assign chan_ok_die[slot] = chan_ok_r[lane_r][slot/MAX_DIES];
   end
 
   // Job queue
@@ -273,7 +285,7 @@ module psb_fq_place
   always_comb begin
     own_ok = held_r & (free_pool | free_reserve);
     for (int slot = 0; slot < DIE_SLOTS; slot++) begin
-      own_ok[slot] = own_ok[slot] && i_chan_ok[lane_pick][slot/MAX_DIES];
+      own_ok[slot] = own_ok[slot] && chan_ok_r[lane_pick][slot/MAX_DIES];
     end
     retarget_pick = SLOT_AW'(lowest_slot(MAX_DIE_SLOTS'((own_ok != '0) ? own_ok : held_r)));
   end
@@ -297,7 +309,7 @@ module psb_fq_place
 
   assign target_chan = CHAN_W'(target_r[SLOT_AW-1:DIE_W]);
   assign target_die = target_r[DIE_W-1:0];
-  assign write_ok = !busy_r[target_r] && i_chan_ok[lane_r][CHAN_IW'(target_chan)] &&
+  assign write_ok = !busy_r[target_r] && chan_ok_r[lane_r][CHAN_IW'(target_chan)] &&
       (die_state_r[target_r] == DS_POOL ||
        (die_state_r[target_r] == DS_RESERVE && kind_any_r && (retarget_src_r || pool_empty))) &&
       !(held_r[target_r] && !(retarget_src_r && target_r == src_slot_r));
@@ -385,6 +397,7 @@ module psb_fq_place
   for (genvar lane = 0; lane < LANES; lane++) begin : g_route
     assign o_route_valid[lane] = dispatch && 32'(lane_r) == lane;
   end
+  assign o_prog_next = disp_state_r == D_PICK;
   assign o_prog_valid = dispatch;
   assign o_prog_chan = target_chan;
   assign o_prog_cmd = '{
@@ -657,6 +670,23 @@ module psb_fq_place
     $error(
         "psb_fq_place page of type %0d on a reserve block with pool pages left", job_r.hdr.ptype
     );
+
+  // the copied channel state is current whenever a program goes out
+  property p_chan_current;
+    @(posedge i_clk) disable iff (!i_rst_n) dispatch |-> i_chan_ok[lane_r][CHAN_IW'(target_chan)];
+  endproperty
+  a_chan_current :
+  assert property (p_chan_current)
+  else $error("psb_fq_place program sent on a stale channel state");
+
+  property p_prog_after_next;
+    @(posedge i_clk) disable iff (!i_rst_n) dispatch |-> $past(
+        o_prog_next
+    );
+  endproperty
+  a_prog_after_next :
+  assert property (p_prog_after_next)
+  else $error("psb_fq_place program without o_prog_next in the cycle before");
 
   // the committed count is the job queue's fill
   property p_committed_count;
