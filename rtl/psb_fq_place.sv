@@ -397,7 +397,7 @@ module psb_fq_place
   for (genvar lane = 0; lane < LANES; lane++) begin : g_route
     assign o_route_valid[lane] = dispatch && 32'(lane_r) == lane;
   end
-  assign o_prog_next = disp_state_r == D_PICK;
+  assign o_prog_next = disp_state_r == D_PICK && !unplaceable_r && pick_mask_r != '0;
   assign o_prog_valid = dispatch;
   assign o_prog_chan = target_chan;
   assign o_prog_cmd = '{
