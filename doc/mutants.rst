@@ -225,14 +225,14 @@ m12   rdma    psb_rdma.sv              425   data     top-large_read_turns kille
 m13   regs    psb_regs_cfg.sv          293   data     top-regs_cases       killed
 m14   resume  psb_resume_table.sv      320   data     top-regs_cases       killed
 m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
-m16   fq      psb_fq.sv                353   control  top-dram_error       killed
+m16   fq      psb_fq.sv                356   control  top-dram_error       killed
 m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
 m19   resume  psb_resume_table.sv      135   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
 m23   seq     psb_seq.sv               257   control  top-resume_stop      killed
-m24   fq      psb_fq_place.sv          321   control  top-dram_error       killed
+m24   fq      psb_fq_place.sv          333   control  top-dram_error       killed
 m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
 m26   regs    psb_regs.sv              512   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
