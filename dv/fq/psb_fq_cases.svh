@@ -673,6 +673,66 @@ task automatic case_count_write_in_refill();
   case_end();
 endtask
 
+// Reads beside a dump, on dies that the dump does not use. Placement checks
+// a channel from a copy of its state one cycle old, and psb_fq holds reads
+// back in the cycle before a program can go out. We time each read so that
+// it reaches the read path's holding register as placement picks a die, on
+// the one channel that the dump uses. a_chan_current in psb_fq_place checks
+// every program, and the case checks that the reads met the hold.
+task automatic case_reads_beside_dump();
+  localparam int READS = 24;
+  int held_before;
+  int hits_before;
+  longint start;
+  read_req_t request;
+  case_begin("reads_beside_dump");
+  reset_dut();
+  pace_full();
+  no_failures();
+  cfg_defaults();
+  geometry(MAX_CHANNELS'(1), 2, 8);
+  pool_clear();
+  pool_fill(4);
+  reserve_set(0, 0, 0, 3000);
+  reserve_set(1, 0, 1, 3001);
+  pool_load();
+  arm();
+  held_before = seen_held_reads;
+  hits_before = seen_held_read_hits;
+
+  // A read driven in the cycle that the dispatcher enters D_MASK is held
+  // in the next one, which is D_PICK, if a die is free to be picked and
+  // the lane may use the channel.
+  start_dump(2 * READS, 1, 1, 1'b1);
+  for (int k = 0; k < READS && !case_stop; k++) begin
+    start = cycle;
+    while (!case_stop && !(dut.u_place.disp_state_r.name() == "D_IDLE" &&
+                           dut.u_place.disp_state_nxt.name() == "D_MASK" &&
+                           dut.u_place.free_pool != '0 &&
+                           dut.u_place.i_chan_ok[dut.u_place.lane_pick][0])) begin
+      step();
+      if (cycle - start > 100_000) begin
+        fail($sformatf("read %0d: no placement started within 100000 cycles", k));
+        case_stop = 1'b1;
+      end
+    end
+    request.addr = flash_addr_t'(addr_key(0, 2 + k % 2, 4000 + k / 16, k % 16 / 2));
+    request.trailer_only = 1'b1;
+    request.decoder = DECODER_W'(below(DECODERS));
+    rreq_q.push_back(request);
+    step();
+  end
+  wait_for(WAIT_READS, 400_000);
+  finish_dump(600_000);
+
+  note($sformatf("%0d reads held for a program, %0d of them on the channel it took",
+                 seen_held_reads - held_before, seen_held_read_hits - hits_before));
+  if (!case_stop && seen_held_read_hits == hits_before)
+    fail("no read was held on the channel of the next program");
+  resume_reads(8, 200_000);
+  case_end();
+endtask
+
 // Pool lists on disabled dies must not count or be used
 task automatic case_disabled_pool();
   case_begin("disabled_pool");

@@ -400,6 +400,10 @@ module tb_psb_fq #(
   int                      seen_idle_samples = 0;
   int                      seen_held_looks = 0;
   int                      seen_turned_looks = 0;
+  int                      seen_held_reads = 0;
+  int                      seen_held_read_hits = 0;
+  logic                    held_read_r = 1'b0;
+  int                      held_read_chan_r = 0;
 
   // Refill looks held for a count written under them, and those of them in
   // which the write turned the pool compare. No port shows when a die is
@@ -412,6 +416,19 @@ module tb_psb_fq #(
           (dut.u_place.u_die.position_r[dut.u_place.u_die.refill_slot_r] <
            dut.u_place.u_die.i_count[dut.u_place.u_die.refill_slot_r]))
         seen_turned_looks++;
+    end
+  end
+
+  // Reads that psb_fq holds back while placement may program, and those of
+  // them whose channel then takes the program. Sampled mid-cycle.
+  always @(negedge clk) begin
+    if (rst_n && held_read_r && dut.prog_valid && int'(dut.prog_chan) == held_read_chan_r)
+      seen_held_read_hits++;
+    held_read_r <= 1'b0;
+    if (rst_n && dut.rcmd_valid && dut.prog_next && !dut.cmd_valid_r[dut.rcmd_chan]) begin
+      seen_held_reads++;
+      held_read_r      <= 1'b1;
+      held_read_chan_r <= int'(dut.rcmd_chan);
     end
   end
 
@@ -475,6 +492,7 @@ module tb_psb_fq #(
     case_disabled_pool();
     case_count_above_16();
     case_count_write_in_refill();
+    case_reads_beside_dump();
     case_seal_retarget();
     case_seal_three_fails();
     case_seal_four_fails();
@@ -498,6 +516,8 @@ module tb_psb_fq #(
              seen_gave_up, seen_no_space);
     $display("%0d refill looks held for a count write, %0d of them turned by it", seen_held_looks,
              seen_turned_looks);
+    $display("%0d reads held for a program, %0d of them on its channel", seen_held_reads,
+             seen_held_read_hits);
     failed = 0;
     for (int i = 0; i < num_cases; i++) begin
       if (case_fails[i] != 0) begin
