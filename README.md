@@ -180,7 +180,7 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 252 s run on the RTL of this README) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,498,874 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 333 s run on the RTL of this README) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (1,403 s in three simulator runs of 666 to 668 trials, on the RTL of this README, with the `make test` build of the eight-core clean-clone CI run). Of the trials, 667 were repeat dumps (325 from SEALED, 342 from IDLE), whose first dump was left incomplete by a failed seal in 199 and a page not placed in 239, and otherwise by an energy cut. The setups counted 294 energy cuts and 516 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 134, 76, 85, 172 and 373 trials, and in 4 of them a page was not placed before a seal that reached flash. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (217, 92, 84, 383, 230), in programs of those pages (43, 19, 10, 74, 50), with a retarget pending (112), between seal copies (53), between pages (1), before the first page (21), after the seal (204) and after a seal that failed (12). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (53, 39, 66, 209, 132), in programs (11, 11, 12, 36, 24), with a retarget pending (51), between seal copies (24), between pages (3), before the first page (12), after the seal (110) and after a seal that failed (3). Three runs split the trials differently from the four of earlier runs, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most, and the whole run peaked at 1.6 GB in the OpenSTA step | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
@@ -195,15 +195,18 @@ fixed seeds that target uses.
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
 The power-cut, coverage, mutation and CI time figures were measured before
-the registered pool compare in `psb_fq_die` and have not been run since.
-With that change, `top-smoke_dump`, `top-large_dump` and `measure-dump`
-seal in the same cycle as before, `top-power_cut_short` agrees at 50 of 50,
-and the five fq rows of the mutation table are still killed.
+the registered pool compare in `psb_fq_die` and the registered channel
+state in `psb_fq_place`, and have not been run since. With both changes,
+`top-smoke_dump`, `top-large_dump` and `measure-dump` seal in the same cycle
+as before and `top-power_cut_short` agrees at 50 of 50. The five fq rows of
+the mutation table were still killed after the first change and have not
+been run after the second.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL before these changes, which have not been through
 `make synth` since: the phase budget rule and the generation check in
 `psb_seq`, `psb_seq_chain` and `psb_ckpt`, the registered result entry of
-`psb_bchdec_chien` and the registered pool compare in `psb_fq_die`.
+`psb_bchdec_chien`, the registered pool compare in `psb_fq_die` and the
+registered channel state in `psb_fq_place`.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
@@ -341,6 +344,18 @@ refill picks the die, so `o_fetch_valid` comes from flops, and a
 `POOL_COUNT` write in the cycle before the look holds the look for one
 cycle (`i_count_write`, one more port). The block has not been laid out
 again since.
+
+`psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
+ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
+between, because `psb_fq` builds `i_chan_ok` from the command slots and
+route locks that `o_prog_valid` then takes. Placement now picks the die and
+makes its last check from a copy of `i_chan_ok` registered one cycle
+earlier, so both outputs come from flops. A channel turns unusable only by
+taking a program or a read, and placement sends one program and then
+settles for a cycle. The copy can therefore only be stale if a read takes
+the channel in the cycle before a program, and `psb_fq` holds read commands
+back in that cycle (`o_prog_next`). A dump and the resume reads run in
+different modes, so at the top level the hold never delays a read.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router needs the longest of the routed blocks, from 9,838
