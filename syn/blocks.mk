@@ -9,6 +9,8 @@
 #                      in place of the utilization
 # PNR_MACROS_<module>  blocks laid out before this one and placed in it as
 #                      macros, from their abstracts
+# PNR_LATENCY_<module> early and late source latency of the unit clock (ps),
+#                      default 60 123
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -24,6 +26,16 @@ PNR_BLOCKS = \
 
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
+
+# The Chien search's own clock tree measured 141 to 174 ps at BC and 225 to
+# 265 ps at WC after global routing at 43%, and at the top the flops across
+# its ports sit behind a tree balanced to it.
+PNR_LATENCY_psb_bchdec_chien = 141 265
+# At 43% and the platform's density of 0.60 the placer saw 10% of its
+# routing tiles over capacity and detailed routing did not converge, so the
+# cells are spread further.
+PNR_UTIL_psb_bchdec_chien    = 35
+PNR_DENSITY_psb_bchdec_chien = 0.45
 
 # flash queue, as completion and die tables, the rest of placement, and the
 # rest of the unit

@@ -88,6 +88,7 @@ export CORE_UTILIZATION = $(or $(PNR_UTIL_$(PNR_UNIT)),40)
 endif
 ifneq ($(PNR_UNIT),)
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/pnr_report.tcl)
+export PNR_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),60 123)
 endif
 ifneq ($(PNR_DENSITY_$(PNR_UNIT)),)
 export PLACE_DENSITY = $(PNR_DENSITY_$(PNR_UNIT))

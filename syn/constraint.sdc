@@ -93,14 +93,17 @@ if {[current_design] eq "psb_top_large"} {
   # At the top, the flop on the other side of a unit port sits behind the
   # same balanced clock tree as our own flops, so the ports are timed against
   # a virtual clock that arrives one clock tree late. Its early and late
-  # source latencies are the insertion delays that the routed
-  # psb_bchdec_syn measured at the fast and slow corners, so that neither
-  # corner is timed against a clock earlier or later than it can see.
+  # source latencies are the insertion delays of a routed block at the fast
+  # and slow corners, so that neither corner is timed against a clock
+  # earlier or later than it can see. They come from PNR_LATENCY, which is
+  # the 60 and 123 ps of psb_bchdec_syn unless syn/blocks.mk gives the block
+  # figures of its own.
+  lassign $::env(PNR_LATENCY) unit_early unit_late
   create_clock -name unit_clock -period $clk_period
   # Network latency on a virtual clock is dropped once the flow propagates
   # the clocks after CTS, so this is given as source latency.
-  set_clock_latency -source -early 60 [get_clocks unit_clock]
-  set_clock_latency -source -late 123 [get_clocks unit_clock]
+  set_clock_latency -source -early $unit_early [get_clocks unit_clock]
+  set_clock_latency -source -late $unit_late [get_clocks unit_clock]
 
   # A unit's inputs come from another unit of the subsystem and its outputs
   # go to one. We give each end of such a path 40% of the cycle, which

@@ -231,9 +231,15 @@ its late latency 123 ps, the clock insertion delays of the routed
 `psb_bchdec_syn` at the fast and slow corners, so neither corner is timed
 against a clock that it cannot see. For example, an input that loads a flop
 directly is launched at least 60 + 30 ps after the edge, and an output must
-hold until 123 + 30 ps after it. Hold repair aims 20 ps above zero, because
-the routed parasitics cost up to 16 ps of hold slack against the estimate
-that the repair after global routing works from.
+hold until 123 + 30 ps after it. A block whose own tree is much deeper than
+that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
+the earliest BC and latest WC insertion delay measured on an earlier layout
+of the block. `psb_bchdec_chien` is timed against 141 and 265 ps. Note
+that a path from an input straight to an output loses the spread between
+the two figures, because it is launched on the late one and captured on the
+early one. Hold repair aims 20 ps above zero, because the routed parasitics
+cost up to 16 ps of hold slack against the estimate that the repair after
+global routing works from.
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
@@ -302,17 +308,21 @@ after global routing, most of them on `hdr_r` at the slow corner.
 `psb_bchdec_syn` takes 1,020 and 11, most of them on its syndrome outputs,
 which come straight from flops and must hold until the late unit clock.
 
-`psb_bchdec_chien` has a deeper clock tree than the unit clock assumes
-(141 to 174 ps at BC and 225 to 265 ps at WC, estimated after global
-routing). Its `i_lam` inputs took 2,069 hold buffers in clock tree
-synthesis, which lengthen the input paths, and after global routing
-`o_res_mask[40]` still missed WC setup by 13.0 ps, because it is captured
-on the early 60 ps edge while it launches from a flop 225 ps or more late.
-The detailed router had 10,800 violations after its first pass and was
-still near 7,000 in its second after 50 minutes at 14.0 GB, and the run was
-stopped there to free the run slot for the flash queue blocks. A block with
-a tree that deep needs unit clock figures of its own, and the own latency
-timing of the check would then show whether they cover it.
+`psb_bchdec_chien` has a much deeper clock tree than the unit clock's
+default (141 to 174 ps at BC and 225 to 265 ps at WC after global routing of
+its first layout at 43%). Timed against 60 and 123 ps, its `i_lam` inputs
+took 2,069 hold buffers in clock tree synthesis. The placer, at the
+platform's density of 0.60, left about 10% of its routing tiles over
+capacity by its own estimate. Global routing ended without overflow, but
+the detailed router went from 10,800 violations after its first pass to
+about 7,000 in its second after 50 minutes at 14.0 GB, where the run was
+stopped. Its second layout uses its
+own latency figures, 35% utilization and a placement density of 0.45.
+Its one setup miss after global routing (-13.0 ps at WC on `o_res_mask[40]`)
+runs from `i_res_index`, because `o_res_mask` and `o_res_beat` are read from
+the result banks by the index port with no flop in between. Re-timed on that
+global route with 141 and 265 ps, the path misses WC setup by 74.0 ps and BC
+hold by 34.9 ps, so the fix belongs in the RTL.
 
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
@@ -333,7 +343,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, with a 13.0 ps WC setup miss at an output after global routing because its clock tree is deeper than the unit clock assumes. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` fails WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, which needs an RTL change. `psb_bchdec_chien` was stopped in detailed routing, and its combinational path from `i_res_index` to `o_res_mask` misses WC setup (13.0 ps after global routing at the default unit clock, 74.0 ps re-timed at its own figures), which needs an RTL change. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
