@@ -277,7 +277,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_pwrmon` | none | 8,884 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_seq` | ENTRIES = 8192 | 6,385 |  | 0 | | | | | | | | | | not reached in the run time |
-| `psb_wcq` | ENTRIES = 8192 | 4,666 |  | 36 | | | | | | | | | | not reached in the run time |
+| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -339,6 +339,15 @@ perimeter of 285.7 µm against 281.6 µm). It routes clean, but
 port and the output. Laid out alone, that path gets the rest of the cycle
 after both 40% budgets, and it misses WC setup by 53.2 ps (29.6 ps at the
 block's own clock latency). The fix belongs in the RTL.
+
+`psb_wcq` is nearly all RAM. Its 36 macros take 70,549 of its 71,309 µm²
+of cell area, so at 40% the die is 424 µm on a side, and its clock tree
+came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
+routing, with the RAM clock pins at the late end. Setup and hold were
+repaired after global routing (217 hold buffers), but the detailed router
+grew to 11.1 GB in its second pass and was killed when the machine ran out
+of memory. A block like this is better laid out at a much higher
+utilization, which shortens both the clock tree and the router's grid.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router needs the longest of the routed blocks, from 9,838
