@@ -269,7 +269,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,973 | 0 | 12,447 | 43% after CTS | | | | | | | | stopped in detailed routing, see below |
-| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
@@ -336,6 +336,13 @@ the block loads that entry, from the bank it will read after a pop, into a
 register that feeds both outputs. The decoder's ports see the same values
 in the same cycles as before.
 
+`psb_bchdec_bm` passes at the default unit clock, although its own tree is
+deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
+early edge cost it 1,645 hold buffers in clock tree synthesis, nearly all
+on its input queue (`queue_r`). Its detailed router needs 98 minutes, from
+7,430 violations after the first pass to none, and the whole run takes 121
+minutes at a peak of 10.1 GB.
+
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
 perimeter of 285.7 µm against 281.6 µm). It routes clean, but in that run
@@ -368,7 +375,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path, and neither block has been laid out since. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path, and neither block has been laid out since. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
