@@ -362,8 +362,9 @@ came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
 routing, with the RAM clock pins at the late end. Setup and hold were
 repaired after global routing (217 hold buffers), but the detailed router
 grew to 11.1 GB in its second pass and was killed when the machine ran out
-of memory. A block like this is better laid out at a much higher
-utilization, which shortens both the clock tree and the router's grid.
+of memory. `syn/blocks.mk` now packs it at 55%, which shortens both the
+clock tree and the router's grid, and it has not been laid out that way
+yet.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router needs the longest of the routed blocks, from 9,838
