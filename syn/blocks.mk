@@ -27,10 +27,10 @@ PNR_BLOCKS = \
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 
-# The Chien search's own clock tree measured 141 to 174 ps at BC and 225 to
-# 265 ps at WC after global routing at 43%, and at the top the flops across
+# The Chien search's own clock tree measured 152 to 193 ps at BC and 240 to
+# 292 ps at WC after global routing at 35%, and at the top the flops across
 # its ports sit behind a tree balanced to it.
-PNR_LATENCY_psb_bchdec_chien = 141 265
+PNR_LATENCY_psb_bchdec_chien = 152 292
 # At 43% and the platform's density of 0.60 the placer saw 10% of its
 # routing tiles over capacity and detailed routing did not converge, so the
 # cells are spread further.

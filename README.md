@@ -240,7 +240,7 @@ directly is launched at least 60 + 30 ps after the edge, and an output must
 hold until 123 + 30 ps after it. A block whose own tree is much deeper than
 that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
 the earliest BC and latest WC insertion delay measured on an earlier layout
-of the block. `psb_bchdec_chien` is timed against 141 and 265 ps. Note
+of the block. `psb_bchdec_chien` is timed against 152 and 292 ps. Note
 that a path from an input straight to an output loses the spread between
 the two figures, because it is launched on the late one and captured on the
 early one. Hold repair aims 20 ps above zero, because the routed parasitics
@@ -268,7 +268,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,973 | 0 | 12,447 | 43% after CTS | | | | | | | | stopped in detailed routing, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% after global routing | | | | | | | | detailed router ran out of memory, see below |
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
@@ -281,7 +281,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | not reached in the run time |
 | `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_pwrmon` | none | 8,884 |  | 0 | | | | | | | | | | not reached in the run time |
-| `psb_seq` | ENTRIES = 8192 | 6,385 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
 | `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
@@ -325,8 +325,7 @@ about 7,000 in its second after 50 minutes at 14.0 GB, where the run was
 stopped. Its one setup miss after global routing (-13.0 ps at WC on
 `o_res_mask[40]`) ran from `i_res_index`, and re-timed on that global route
 with 141 and 265 ps the same path missed WC setup by 74.0 ps and BC hold by
-34.9 ps. Its next layout takes the block's own latency figures, 35%
-utilization and a placement density of 0.45.
+34.9 ps.
 
 That path has since been cut in the RTL. The readout used to pass its list
 index in the same cycle that it read the entry, so the 32-to-1 entry mux ran
@@ -335,6 +334,17 @@ passes the index it will hold in the next cycle (`i_res_next_index`), and
 the block loads that entry, from the bank it will read after a pop, into a
 register that feeds both outputs. The decoder's ports see the same values
 in the same cycles as before.
+
+The second layout of `psb_bchdec_chien`, on that RTL, was timed against 141
+and 265 ps, at 35% utilization and a placement density of 0.45. The placer
+left 3% of its routing tiles over capacity, clock tree synthesis took 960
+hold buffers and global routing 311 more, and after global routing every
+setup and hold slack was positive (WC setup +866.4 ps, BC hold +19.8 ps at
+`o_res_mask[31]`). The detailed router stood at 5,354 violations 90% of the
+way through its first pass when the machine ran out of memory, and the
+kernel killed it at 13.6 GB. On the larger die the clock tree came out at
+152 to 193 ps at BC and 240 to 292 ps at WC after global routing, so
+`syn/blocks.mk` now holds those figures for the next run.
 
 `psb_bchdec_bm` passes at the default unit clock, although its own tree is
 deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
@@ -376,7 +386,7 @@ minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path, and neither block has been laid out since. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done` and `psb_seq` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review cases without a test | cases 38 (the walk's trailer read behind a page after the walk's channel rule lapses) and 43 (wording of the pass 2 read rule) of `doc/design_review.rst` are wording fixes in the specification that no test provokes. Case 48 (a DRAIN budget that expires while a repeat dump walks inherited entries, which keep their codes) has no test, so that rule is only read from the RTL, not run. Case 51 is checked for a JOURNAL budget that expires during the journal, but when a budget of a cycle or two expires before the journal has started, no test checks that `JOURNAL_TRUNC` comes with the time-out |
