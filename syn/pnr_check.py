@@ -78,6 +78,12 @@ def check(work, block):
     row["drc"] = int(last_match(r"Number of violations = (\d+)\.?$", route_log,
                                 "violation count in 5_2_route.log"))
 
+    # A stage rerun after the last report leaves that report stale.
+    report_time = (reports / "6_pnr_signoff.rpt").stat().st_mtime
+    for stage in ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_2_route"]:
+        if (logs / f"{stage}.log").is_file() and (logs / f"{stage}.log").stat().st_mtime > report_time:
+            raise CheckError(f"6_pnr_signoff.rpt is older than {stage}.log")
+
     row["time"] = 0.0
     row["memory"] = 0.0
     for stage in ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_2_route",

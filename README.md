@@ -255,8 +255,9 @@ is what a balanced tree at the top gives, and writes those four slacks too
 (the worst of them is the table's own latency column). `syn/pnr_check.py`
 reads that report, the synthesis statistics, the router's last violation
 count and the run times, prints one row per block, and fails on a missing
-report or line, an unrouted net, a router DRC violation, or negative setup
-or hold slack at either corner, in either timing.
+report or line, a report older than the stage logs before it, an unrouted
+net, a router DRC violation, or negative setup or hold slack at either
+corner, in either timing.
 
 One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
 past about 50,000 cells is laid out as its large submodules first and then
