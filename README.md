@@ -349,8 +349,8 @@ kernel killed it at 13.6 GB. On the larger die the clock tree came out at
 
 `psb_bchdec_bm` passes at the default unit clock, although its own tree is
 deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
-early edge cost it 1,645 hold buffers in clock tree synthesis, nearly all
-on its input queue (`queue_r`). Its detailed router needs 98 minutes, from
+early edge cost it 1,645 hold buffers in clock tree synthesis, most of
+them on its input queue (`queue_r`). Its detailed router needs 98 minutes, from
 7,430 violations after the first pass to none, and the whole run takes 121
 minutes at a peak of 10.1 GB.
 
@@ -378,9 +378,8 @@ clock tree and the router's grid, and it has not been laid out that way
 yet.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
-detailed router needs the longest of the routed blocks, from 9,838
-violations after the first pass to none, and the whole run takes 81
-minutes at a peak of 7.2 GB.
+detailed router goes from 9,838 violations after the first pass to none,
+and the whole run takes 81 minutes at a peak of 7.2 GB.
 
 ## Known issues
 
