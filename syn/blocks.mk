@@ -9,6 +9,8 @@
 #                      in place of the utilization
 # PNR_MACROS_<module>  blocks laid out before this one and placed in it as
 #                      macros, from their abstracts
+# PNR_LATENCY_<module> early and late source latency of the unit clock (ps),
+#                      default 60 123
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -24,6 +26,17 @@ PNR_BLOCKS = \
 
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
+
+# The Chien search's own clock tree measured 152 to 193 ps at BC and 240 to
+# 292 ps at WC after global routing at 35%, and at the top the flops across
+# its ports sit behind a tree balanced to it.
+PNR_LATENCY_psb_bchdec_chien = 152 292
+# At 43% and the platform's density of 0.60 the placer saw 10% of its
+# routing tiles over capacity and the detailed router still had 7,000
+# violations after 50 minutes, so the cells are spread further (3% of the
+# tiles over capacity at these settings).
+PNR_UTIL_psb_bchdec_chien    = 35
+PNR_DENSITY_psb_bchdec_chien = 0.45
 
 # flash queue, as completion and die tables, the rest of placement, and the
 # rest of the unit
@@ -45,3 +58,7 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30
+# The RAM macros of psb_wcq are 99% of its cell area. At 40% its die came
+# out 424 µm square, with a clock tree 474 to 844 ps deep at WC and a
+# detailed router that grew past 11 GB, so it is packed tighter.
+PNR_UTIL_psb_wcq = 55

@@ -249,9 +249,15 @@ its late latency 123 ps, the clock insertion delays of the routed
 `psb_bchdec_syn` at the fast and slow corners, so neither corner is timed
 against a clock that it cannot see. For example, an input that loads a flop
 directly is launched at least 60 + 30 ps after the edge, and an output must
-hold until 123 + 30 ps after it. Hold repair aims 20 ps above zero, because
-the routed parasitics cost up to 16 ps of hold slack against the estimate
-that the repair after global routing works from.
+hold until 123 + 30 ps after it. A block whose own tree is much deeper than
+that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
+the earliest BC and latest WC insertion delay measured on an earlier layout
+of the block. `psb_bchdec_chien` is timed against 152 and 292 ps. Note
+that a path from an input straight to an output loses the spread between
+the two figures, because it is launched on the late one and captured on the
+early one. Hold repair aims 20 ps above zero, because the routed parasitics
+cost up to 16 ps of hold slack against the estimate that the repair after
+global routing works from.
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
@@ -261,8 +267,9 @@ is what a balanced tree at the top gives, and writes those four slacks too
 (the worst of them is the table's own latency column). `syn/pnr_check.py`
 reads that report, the synthesis statistics, the router's last violation
 count and the run times, prints one row per block, and fails on a missing
-report or line, an unrouted net, a router DRC violation, or negative setup
-or hold slack at either corner, in either timing.
+report or line, a report older than the stage logs before it, an unrouted
+net, a router DRC violation, or negative setup or hold slack at either
+corner, in either timing.
 
 One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
 past about 50,000 cells is laid out as its large submodules first and then
@@ -274,8 +281,8 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,973 | 0 | 12,447 | 43% after CTS | | | | | | | | stopped in detailed routing, see below |
-| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% after global routing | | | | | | | | detailed router ran out of memory, see below |
+| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
@@ -287,8 +294,8 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | not reached in the run time |
 | `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | | not reached in the run time |
 | `psb_pwrmon` | none | 8,884 |  | 0 | | | | | | | | | | not reached in the run time |
-| `psb_seq` | ENTRIES = 8192 | 6,385 |  | 0 | | | | | | | | | | not reached in the run time |
-| `psb_wcq` | ENTRIES = 8192 | 4,666 |  | 36 | | | | | | | | | | not reached in the run time |
+| `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
+| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -320,26 +327,44 @@ after global routing, most of them on `hdr_r` at the slow corner.
 `psb_bchdec_syn` takes 1,020 and 11, most of them on its syndrome outputs,
 which come straight from flops and must hold until the late unit clock.
 
-`psb_bchdec_chien` has a deeper clock tree than the unit clock assumes
-(141 to 174 ps at BC and 225 to 265 ps at WC, estimated after global
-routing). Its `i_lam` inputs took 2,069 hold buffers in clock tree
-synthesis, which lengthen the input paths, and after global routing
-`o_res_mask[40]` still missed WC setup by 13.0 ps, because it is captured
-on the early 60 ps edge while it launches from a flop 225 ps or more late.
-The detailed router had 10,800 violations after its first pass and was
-still near 7,000 in its second after 50 minutes at 14.0 GB, and the run was
-stopped there to free the run slot for the flash queue blocks. A block with
-a tree that deep needs unit clock figures of its own, and the own latency
-timing of the check would then show whether they cover it.
+`psb_bchdec_chien` has a much deeper clock tree than the unit clock's
+default (141 to 174 ps at BC and 225 to 265 ps at WC after global routing of
+its first layout at 43%). Timed against 60 and 123 ps, its `i_lam` inputs
+took 2,069 hold buffers in clock tree synthesis. The placer, at the
+platform's density of 0.60, left about 10% of its routing tiles over
+capacity by its own estimate. Global routing ended without overflow, but
+the detailed router went from 10,800 violations after its first pass to
+about 7,000 in its second after 50 minutes at 14.0 GB, where the run was
+stopped. Its one setup miss after global routing (-13.0 ps at WC on
+`o_res_mask[40]`) ran from `i_res_index`, and re-timed on that global route
+with 141 and 265 ps the same path missed WC setup by 74.0 ps and BC hold by
+34.9 ps.
 
-The path of that miss has since been cut in the RTL, and the block has not
-been laid out again. The readout used to pass its list index in the same
-cycle that it read the entry, so the 32-to-1 entry mux ran from
-`i_res_index` straight to `o_res_beat` and `o_res_mask`. The readout now
+That path has since been cut in the RTL. The readout used to pass its list
+index in the same cycle that it read the entry, so the 32-to-1 entry mux ran
+from `i_res_index` straight to `o_res_beat` and `o_res_mask`. The readout now
 passes the index it will hold in the next cycle (`i_res_next_index`), and
 the block loads that entry, from the bank it will read after a pop, into a
 register that feeds both outputs. The decoder's ports see the same values
 in the same cycles as before.
+
+The second layout of `psb_bchdec_chien`, on that RTL, was timed against 141
+and 265 ps, at 35% utilization and a placement density of 0.45. The placer
+left 3% of its routing tiles over capacity, clock tree synthesis took 960
+hold buffers and global routing 311 more, and after global routing every
+setup and hold slack was positive (WC setup +866.4 ps, BC hold +19.8 ps at
+`o_res_mask[31]`). The detailed router stood at 5,354 violations 90% of the
+way through its first pass when the machine ran out of memory, and the
+kernel killed it at 13.6 GB. On the larger die the clock tree came out at
+152 to 193 ps at BC and 240 to 292 ps at WC after global routing, so
+`syn/blocks.mk` now holds those figures for the next run.
+
+`psb_bchdec_bm` passes at the default unit clock, although its own tree is
+deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
+early edge cost it 1,645 hold buffers in clock tree synthesis, most of
+them on its input queue (`queue_r`). Its detailed router needs 98 minutes, from
+7,430 violations after the first pass to none, and the whole run takes 121
+minutes at a peak of 10.1 GB.
 
 `psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
 ports need more edge positions than the die has (the flow asked for a
@@ -366,17 +391,26 @@ the channel in the cycle before a program, and `psb_fq` holds read commands
 back in that cycle (`o_prog_next`). A dump and the resume reads run in
 different modes, so at the top level the hold never delays a read.
 
+`psb_wcq` is nearly all RAM. Its 36 macros take 70,549 of its 71,309 µm²
+of cell area, so at 40% the die is 424 µm on a side, and its clock tree
+came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
+routing, with the RAM clock pins at the late end. Setup and hold were
+repaired after global routing (217 hold buffers), but the detailed router
+grew to 11.1 GB in its second pass and was killed when the machine ran out
+of memory. `syn/blocks.mk` now packs it at 55%, which shortens both the
+clock tree and the router's grid, and it has not been laid out that way
+yet.
+
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
-detailed router needs the longest of the routed blocks, from 9,838
-violations after the first pass to none, and the whole run takes 81
-minutes at a peak of 7.2 GB.
+detailed router goes from 9,838 violations after the first pass to none,
+and the whole run takes 81 minutes at a peak of 7.2 GB.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc` and `psb_fq_done` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path, and neither block has been laid out since. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done` and `psb_seq` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
