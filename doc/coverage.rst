@@ -19,7 +19,7 @@ Each top-level test passes ``+verilator+coverage+file+`` with a file of its
 own, ``build/cov/data/<build>/<test>.dat``. After a pass it names the file in
 ``<test>.expected`` next to it, and a failed run leaves neither.
 ``top-power_cut_short`` starts three simulator runs and names three files, so
-the suite makes 47 runs from 45 targets. A rebuild of the top deletes the
+the suite makes 67 runs from 65 targets. A rebuild of the top deletes the
 data of its old binary.
 
 ``make coverage`` runs no simulation. It only reads what the last ``make
@@ -96,13 +96,13 @@ RTL of this commit:
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.2%    3,986 of 4,020
-Branches     at least 90%   98.2%    1,324 of 1,348
-Cover props  listed only    2 of 2   hit 193 and 5,515 times
+Lines        at least 90%   99.2%    4,006 of 4,039
+Branches     at least 90%   98.3%    1,333 of 1,356
+Cover props  listed only    2 of 2   hit 214 and 5,577 times
 ============ ============== ======== ===========
 
-Every one of the 61 test targets that ``make test`` requires to pass did so,
-and ``make coverage`` merged their 63 files in 3 s. The run was a clean
+Every one of the 65 test targets that ``make test`` requires to pass did so,
+and ``make coverage`` merged their 67 files in 3 s. The run was a clean
 clone of the RTL of this commit with an empty HOME, on six cores. The
 earlier flow, which built separate coverage testbenches and ran every test a
 second time on them, gave the same figures as the merged flow on the RTL
@@ -127,6 +127,9 @@ The uncovered code that is left shows where the top-level tests are thin:
   size, a read of the reserve window, a program failure on a die that is
   already refilling or at page 0, a refill fetch that is not accepted at once, and
   the free page figure saturating at its maximum.
+* ``psb_fq_place``: no top-level test makes the last check of a program
+  fail in ``D_WRITE`` (line 374) or finds the read already done in
+  ``D_READ`` (line 328).
 * ``psb_fq_done``: ``C_SEND`` (its ``default`` item) never waits for the
   previous completion to leave.
 * ``psb_regs_cfg``, ``psb_regs_log`` and ``psb_resume_result``: the
