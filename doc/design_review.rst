@@ -122,10 +122,11 @@ First review
        iteration, correction applied on readout.
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
        (no negative setup slack at the slow corner before placement). Of
-       the decoder's layout blocks only the syndromes are routed
-       (``make pnr UNIT=psb_bchdec_syn``, +204.1 ps setup at WC). The Chien
-       block was stopped in detailed routing, and the Berlekamp-Massey
-       block is not laid out yet
+       the decoder's layout blocks the syndromes and the Berlekamp-Massey
+       block are routed (``make pnr UNIT=psb_bchdec_syn``, +204.1 ps, and
+       ``make pnr UNIT=psb_bchdec_bm``, +1,133.1 ps setup at WC). The Chien
+       block has not finished a layout, and the rest of the decoder is not
+       laid out yet
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
