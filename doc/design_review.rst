@@ -134,8 +134,9 @@ First review
      - The trials run on dumps of a few pages with a short program time and
        a preloaded previous generation, across the cores. The full-size dump
        runs once at the target settings.
-     - ``power-cut`` (2,000 trials, outside ``make test``, all 2,000 agree)
-       and its 50-trial subset ``power_cut_short`` in ``make test``
+     - ``power-cut`` (2,000 trials outside ``make test``, all 2,000 agree
+       on the current RTL and testbench) and its 50-trial subset
+       ``power_cut_short`` in ``make test``
      - passes
    * - 12
      - A 2-bit-wide status RAM stretches the seal transfer to about 11,000
