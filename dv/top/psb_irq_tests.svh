@@ -787,6 +787,9 @@ endtask
 // during it. Every beat of those reads comes back after the reset with an
 // error response, and the block must drop them all without poisoning or
 // logging anything. The dump after that and its log go against the model.
+// The reset is held on after its 300 cycles until a beat is waiting,
+// because the bursts of one ID come back in order and the oldest one may
+// still be due after 300 cycles.
 task automatic test_reset_stale_reads();
   int used[$];
   model_entry_t entries[$];
@@ -794,6 +797,7 @@ task automatic test_reset_stale_reads();
   log_expect_t expect_list;
   log_record_t seen[$];
   longint unsigned start;
+  longint unsigned reset_start;
   bit held;
   int stale_reads;
   int count;
@@ -815,11 +819,12 @@ task automatic test_reset_stale_reads();
   end
   u_dram.stale_error = 1;
   u_host.drop_queues();
-  reset_block(300);
+  reset_start = cycle;
+  reset_block(300, 1);
   held = axi_rvalid;
   stale_reads = u_dram.stale_bursts;
-  $display("[%0d] reset for 300 cycles with %0d reads out, a beat %s at its end", cycle,
-           stale_reads, either(held, "waiting", "not waiting"));
+  $display("[%0d] reset for %0d cycles with %0d reads out, a beat %s at its end", cycle,
+           reset_end_cycle - reset_start - 2, stale_reads, either(held, "waiting", "not waiting"));
   if (stale_reads == 0) tb_error("no read was out at the reset");
   if (!held) tb_error("no beat was waiting when the reset ended");
   u_dram.ar_records.delete();

@@ -196,16 +196,20 @@ function automatic int take_tag();
   return 0;
 endfunction
 
-// Random entries that the host sees free and that no queued write uses
-task automatic write_entries(int count, int class_id, ref int used[$]);
+// Random entries that the host sees free and that no queued write uses,
+// drawn from the test's stream unless the caller names another
+task automatic write_entries(int count, int class_id, ref int used[$],
+                             input tb_random stream = null);
   bit taken[int];
+  tb_random draw;
+  draw = (stream == null) ? test_stream : stream;
   foreach (used[index]) taken[used[index]] = 1;
   for (int index = 0; index < count; index++) begin
     int entry;
     int tries;
     tries = 0;
     do begin
-      entry = test_stream.range(ENTRIES - 1, 0);
+      entry = draw.range(ENTRIES - 1, 0);
       if (++tries > 100000) tb_fail("no free cache entry");
     end while (taken.exists(
         entry
