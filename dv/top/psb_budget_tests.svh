@@ -91,13 +91,20 @@ task automatic budget_bring_up(int per_entry);
   load_pool();
 endtask
 
-// ARM, count entries over all classes, and the fault
+// Stream name for the entries of every run, empty for the test's stream
+string budget_entry_source = "";
+
+// ARM, count entries over all classes, and the fault. With a source named,
+// each run draws from a fresh stream of that name and so writes the same
+// entries as every other run.
 task automatic budget_fault(int count, irq_target_t targets[$], ref model_entry_t entries[$]);
   int used[$];
+  tb_random same_entries;
   irq_prepare(1, targets);
   wait_sweep();
   arm();
-  write_entries(count, -1, used);
+  if (budget_entry_source != "") same_entries = new(budget_entry_source);
+  write_entries(count, -1, used, same_entries);
   u_host.wait_idle();
   u_host.listed(entries);
   budget_history_reset();
@@ -900,6 +907,11 @@ task automatic test_budget_edges();
   int issued;
   int natural;
 
+  // Every run writes the same entries. How long JOURNAL takes depends by a
+  // few cycles on the classes of the dumped entries, so a run with other
+  // entries would not end in the cycle that the measured run gives.
+  budget_entry_source = "budget edges";
+
   // SHED: every domain acknowledges 40 cycles after its request, and the
   // last cycle of SHED is the one with the acknowledgments
   shed_budget_run("SHED on its own", 560, 65536, 40, 40, 0, 0, length, expired);
@@ -954,6 +966,7 @@ task automatic test_budget_edges();
       tb_error($sformatf("JOURNAL budget, natural end plus %0d: %0d of 8 journal pages", delta,
                          issued));
   end
+  budget_entry_source = "";
 endtask
 
 // Power returns in the cycle of an expiry. In SHED the return aborts the

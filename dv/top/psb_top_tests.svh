@@ -9,10 +9,14 @@ bit [7:0] shed_mask;
 
 // Bring-up and configuration
 
-task automatic reset_block(int cycles = 8);
+// With until_beat the reset is held past its cycles until the DRAM model
+// presents a beat, for at most the model's longest latency
+task automatic reset_block(int cycles = 8, bit until_beat = 0);
   @(posedge clk);
   rst_n <= 0;
   repeat (cycles) @(posedge clk);
+  for (int extra = 0; until_beat && !axi_rvalid && extra < dram_latency_max; extra++)
+    @(posedge clk);
   rst_n <= 1;
   reset_end_cycle = cycle + 1;
   fault_seen = 0;
@@ -218,8 +222,8 @@ task automatic write_entries(int count, int class_id, ref int used[$],
     ));
     taken[entry] = 1;
     used.push_back(entry);
-    u_host.write(take_tag(), entry, (class_id < 0) ? test_stream.range(CLASSES - 1, 0) : class_id, {
-                 test_stream.word(), test_stream.word()});
+    u_host.write(take_tag(), entry, (class_id < 0) ? draw.range(CLASSES - 1, 0) : class_id, {
+                 draw.word(), draw.word()});
   end
 endtask
 
