@@ -219,10 +219,13 @@ task automatic test_health();
   if (load_starts != starts) tb_error("a health test started after the interval went to zero");
 
   // aged bank: alarm and its interrupt, with noise and glitches that the
-  // medians take out
-  u_pmic.bank(400.0, 256, 64);
+  // medians take out. The settle time of 96 cycles puts five samples after
+  // the load into the second median. With the three that 64 cycles
+  // guarantee, one glitch among them can make a sample taken under the load
+  // the median.
+  u_pmic.bank(400.0, 256, 96);
   u_pmic.disturb(0, 10, 300);
-  health_config(256, 64, 256, 100, 'hFFFF, 500);
+  health_config(256, 96, 256, 100, 'hFFFF, 500);
   u_apb.write(REG_IRQ_ENABLE, 32'h0080_0000);
   u_apb.write(REG_HEALTH_INTERVAL, 1200);
   health_check_one("aged bank", 400.0, 0, 1, kept, discarded, 1);

@@ -37,10 +37,13 @@ module psb_pmic_bfm
   longint unsigned load_cycles;
 
   // Sample disturbances: uniform noise of +-bank_noise codes, and single
-  // samples pushed glitch_size codes off in glitch_pct percent of samples
+  // samples pushed glitch_size codes off in glitch_pct percent of samples.
+  // No more than two of any five samples in a row are pushed off, because
+  // that is all a median of five can take out.
   int bank_noise;
   int glitch_pct;
   int glitch_size = 400;
+  bit [3:0] glitch_history;
 
   // First rising edge at which the synchronizer sees the last line change
   longint unsigned last_t0;
@@ -150,10 +153,15 @@ module psb_pmic_bfm
 
   function automatic int sample_code();
     int code;
+    bit glitch;
     code = $floor(real'(vs_level) - bank_drop);
     if (bank_noise > 0) code += int'(stream.range(2 * bank_noise, 0)) - bank_noise;
-    if (glitch_pct > 0 && stream.range(99, 0) < glitch_pct)
+    glitch = 0;
+    if (glitch_pct > 0 && stream.range(99, 0) < glitch_pct && $countones(glitch_history) < 2) begin
+      glitch = 1;
       code += stream.range(1, 0) ? glitch_size : -glitch_size;
+    end
+    glitch_history = {glitch_history[2:0], glitch};
     if (code < 0) code = 0;
     if (code > 4095) code = 4095;
     return code;
