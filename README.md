@@ -192,12 +192,12 @@ fixed seeds that target uses.
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 178 s run on the RTL of this README) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
-| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 398,894 cells, 119 of them macros, 150,849 µm² of which 95,689 µm² in macros, 26 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most, and the whole run peaked at 1.6 GB in the OpenSTA step | `make synth` (outside CI) |
-| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +335.6 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[15]`, which is also the worst input path | `make synth` (outside CI) |
-| Worst register-to-register and output paths, same run | not negative | +943.2 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[11]` (37 cells deep), +1,016.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[334]` | `make synth` (outside CI) |
-| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,627.0 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro (23 cells deep). `u_ckpt.u_chain`: +1,935.1 ps. `u_seq.u_chain`: +2,426.7 ps. Tag stream in `u_rdma`: +1,982.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
-| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Run by hand on seeds 21 to 25, each with `+verilator+rand+reset+0` and `+2`, the netlist and the RTL builds drop the line and seal in the same cycles in every run. Build 1,610 s, of which Verilator took 551 s and 7.6 GB (653 C++ files) and the C++ compile with three jobs the rest, run 51 s | `netlist-test` (outside CI) |
-| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 43 s at 4.2 GB, run 61 s at 1.5 GB. The same build run by hand with `+reset_cycles=0` fails, with 16 outputs unknown in every cycle | `netlist-xstart` (outside CI) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 395,881 cells, 119 of them macros, 150,793 µm² of which 94,458 µm² in macros, 18 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most | `make synth` (outside CI) |
+| Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +358.2 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[10]`, which is also the worst input path | `make synth` (outside CI) |
+| Worst register-to-register and output paths, same run | not negative | +1,051.6 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]`, +991.9 ps from a `u_fq.u_read` flop to `o_fr_tready[12]` | `make synth` (outside CI) |
+| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,597.6 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro. `u_ckpt.u_chain`: +1,924.5 ps. `u_seq.u_chain`: +2,475.0 ps. Tag stream in `u_rdma`: +1,980.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
+| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Build 1,260 s, of which Verilator took 405 s and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest, run 38 s | `netlist-test` (outside CI) |
+| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 36 s, run 51 s. An earlier build of this bench, run by hand with `+reset_cycles=0`, failed with 16 outputs unknown in every cycle, so the check does see a netlist that is not reset | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (4,006 of 4,039), branches 98.3% (1,333 of 1,356), both SVA cover properties hit, 67 runs of the 65 test targets that must pass, in the six-core clean-clone `.ci/run` below | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, none survived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
 | CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs, with other work on the remaining six cores of the machine): 61 min 2 s, lint and elab 43 s, test 2,267 s, coverage 3 s, formal 176 s, mutants 1,171 s, 7,153 CPU seconds. Eight cores (`taskset -c 0-7`, eight jobs, with the other work on the machine stopped): 21 min 48 s, lint and elab 27 s, test 764 s, coverage 3 s, formal 127 s, mutants 385 s, 7,134 CPU seconds. Both runs on the RTL and testbench before the changes named below the table. Six cores (`taskset -c 0-5`, six jobs, with layout runs on cores 2 to 7 for its first ten minutes), on the RTL and testbench of this README: 27 min 12 s, lint and elab 43 s, test 991 s, coverage 3 s, formal 123 s, mutants 469 s, 7,326 CPU seconds | `.ci/run` |
@@ -213,11 +213,7 @@ have not been repeated since. The six-core run takes about as many CPU
 seconds as the earlier ones, so the two-core time should stay near an hour,
 but it was not measured.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
-synthesis run on the RTL before these changes, which have not been through
-`make synth` since: the phase budget rule and the generation check in
-`psb_seq`, `psb_seq_chain` and `psb_ckpt`, the registered result entry of
-`psb_bchdec_chien`, the registered pool compare in `psb_fq_die` and the
-registered channel state in `psb_fq_place`.
+synthesis run on the RTL of this README.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
