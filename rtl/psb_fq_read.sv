@@ -510,6 +510,186 @@ module psb_fq_read
         take[decoder] && use_trailer[decoder] |-> !in_cw_r[decoder] || cur_trailer_r[decoder])
     else $error("psb_fq_read trailer read entered inside a codeword");
   end
+
+  // Decoder inputs against a model of each channel's read stream. The model
+  // follows the read commands in channel order and counts the beats taken at
+  // the channel ports, so it knows the read, decoder and codeword of every
+  // beat without the reader order, framing or choice above.
+  localparam int SVA_READS = CHAN_QUEUE;
+  localparam int SVA_READ_W = $clog2(SVA_READS);
+
+  reader_t [CHANNELS-1:0][ SVA_READS-1:0] sva_reads_r;
+  logic    [CHANNELS-1:0][SVA_READ_W-1:0] sva_head_r;
+  logic    [CHANNELS-1:0][  SVA_READ_W:0] sva_count_r;
+  logic    [CHANNELS-1:0][CW_COUNT_W-1:0] sva_cw_r;
+  logic    [CHANNELS-1:0][ CW_BEAT_W-1:0] sva_beat_r;
+
+  // per channel
+  logic    [CHANNELS-1:0]                 sva_push;
+  logic    [CHANNELS-1:0]                 sva_beat;
+  reader_t [CHANNELS-1:0]                 sva_reader;
+  logic    [CHANNELS-1:0]                 sva_cw_short;
+  logic    [CHANNELS-1:0]                 sva_cw_first;
+  logic    [CHANNELS-1:0]                 sva_cw_end;
+  logic    [CHANNELS-1:0]                 sva_read_first;
+  logic    [CHANNELS-1:0]                 sva_read_end;
+  logic    [CHANNELS-1:0]                 sva_trailer_at_port;
+
+  // per decoder
+  logic    [DECODERS-1:0]                 sva_in;
+  logic    [DECODERS-1:0]                 sva_in_twice;
+  logic    [DECODERS-1:0][   CHAN_IW-1:0] sva_in_chan;
+  logic    [DECODERS-1:0]                 sva_in_trailer;
+  logic    [DECODERS-1:0]                 sva_in_cw_first;
+  logic    [DECODERS-1:0]                 sva_in_cw_end;
+  logic    [DECODERS-1:0]                 sva_in_read_first;
+  logic    [DECODERS-1:0]                 sva_in_read_end;
+  logic    [DECODERS-1:0]                 sva_trailer_waits;
+  logic    [DECODERS-1:0]                 sva_trailer_waits_r;
+  logic    [DECODERS-1:0]                 sva_cw_open_r;
+  logic    [DECODERS-1:0][   CHAN_IW-1:0] sva_cw_chan_r;
+  logic    [DECODERS-1:0]                 sva_full_open_r;
+
+  // Stream position of each channel's oldest read
+  always_comb begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      sva_push[chan] = issue && 32'(o_rcmd_chan) == chan;
+      sva_beat[chan] = i_fr_tvalid[chan] && o_fr_tready[chan];
+      sva_reader[chan] = sva_reads_r[chan][sva_head_r[chan]];
+      sva_cw_short[chan] = sva_reader[chan].trailer || sva_cw_r[chan] == CW_COUNT_W'(CHUNKS);
+      sva_cw_first[chan] = sva_beat_r[chan] == '0;
+      sva_cw_end[chan] = sva_beat_r[chan] == (sva_cw_short[chan] ?
+          CW_BEAT_W'(TRAILER_BEATS - 1) : CW_BEAT_W'(CODEWORD_BEATS - 1));
+      sva_read_first[chan] = sva_cw_first[chan] && sva_cw_r[chan] == '0;
+      sva_read_end[chan] = sva_cw_end[chan] && sva_cw_short[chan];
+      sva_trailer_at_port[chan] = sva_count_r[chan] != '0 && sva_reader[chan].trailer &&
+          sva_read_first[chan] && i_fr_tvalid[chan];
+    end
+  end
+
+  // Beats reaching each decoder
+  always_comb begin
+    sva_in            = '0;
+    sva_in_twice      = '0;
+    sva_in_chan       = '0;
+    sva_in_trailer    = '0;
+    sva_in_cw_first   = '0;
+    sva_in_cw_end     = '0;
+    sva_in_read_first = '0;
+    sva_in_read_end   = '0;
+    sva_trailer_waits = '0;
+    for (int decoder = 0; decoder < DECODERS; decoder++) begin
+      for (int chan = 0; chan < CHANNELS; chan++) begin
+        if (sva_count_r[chan] != '0 && sva_reader[chan].decoder == DEC_IW'(decoder)) begin
+          if (sva_beat[chan]) begin
+            sva_in_twice[decoder]      = sva_in[decoder];
+            sva_in[decoder]            = 1'b1;
+            sva_in_chan[decoder]       = CHAN_IW'(chan);
+            sva_in_trailer[decoder]    = sva_reader[chan].trailer;
+            sva_in_cw_first[decoder]   = sva_cw_first[chan];
+            sva_in_cw_end[decoder]     = sva_cw_end[chan];
+            sva_in_read_first[decoder] = sva_read_first[chan];
+            sva_in_read_end[decoder]   = sva_read_end[chan];
+          end
+          if (sva_trailer_at_port[chan]) sva_trailer_waits[decoder] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_head_r          <= '0;
+      sva_count_r         <= '0;
+      sva_cw_r            <= '0;
+      sva_beat_r          <= '0;
+      sva_trailer_waits_r <= '0;
+      sva_cw_open_r       <= '0;
+      sva_cw_chan_r       <= '0;
+      sva_full_open_r     <= '0;
+    end else begin
+      for (int chan = 0; chan < CHANNELS; chan++) begin
+        if (sva_beat[chan]) begin
+          sva_beat_r[chan] <= sva_cw_end[chan] ? '0 : sva_beat_r[chan] + 1'b1;
+          if (sva_cw_end[chan]) sva_cw_r[chan] <= sva_read_end[chan] ? '0 : sva_cw_r[chan] + 1'b1;
+          if (sva_read_end[chan]) sva_head_r[chan] <= sva_head_r[chan] + 1'b1;
+        end
+        if (sva_push[chan]) begin
+          sva_reads_r[chan][sva_head_r[chan]+SVA_READ_W'(sva_count_r[chan])] <= '{
+              decoder: hold_dec[sel],
+              trailer: o_rcmd.op == FOP_READ_TRAILER
+          };
+        end
+        sva_count_r[chan] <= sva_count_r[chan] + (SVA_READ_W + 1)'(sva_push[chan]) -
+            (SVA_READ_W + 1)'(sva_beat[chan] && sva_read_end[chan]);
+      end
+      sva_trailer_waits_r <= sva_trailer_waits;
+      for (int decoder = 0; decoder < DECODERS; decoder++) begin
+        if (sva_in[decoder]) begin
+          sva_cw_open_r[decoder] <= !sva_in_cw_end[decoder];
+          sva_cw_chan_r[decoder] <= sva_in_chan[decoder];
+          if (!sva_in_trailer[decoder] && sva_in_read_first[decoder]) begin
+            sva_full_open_r[decoder] <= 1'b1;
+          end
+          if (!sva_in_trailer[decoder] && sva_in_read_end[decoder]) begin
+            sva_full_open_r[decoder] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // the model itself: beats only of commanded reads, tlast where it counts
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_sva_stream
+    a_stream_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!sva_beat[chan] || (sva_count_r[chan] != '0 && i_fr_tlast[chan] == sva_read_end[chan])) &&
+        (!sva_push[chan] || 32'(sva_count_r[chan]) < SVA_READS))
+    else $error("psb_fq_read channel %0d read stream off the command order", chan);
+  end
+
+  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_sva_input
+    // a codeword at a time, each from start to last beat
+    a_codeword_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !sva_in_twice[decoder] && (!sva_in[decoder] ||
+        (sva_in_cw_first[decoder] == !sva_cw_open_r[decoder] &&
+        (sva_in_cw_first[decoder] || sva_in_chan[decoder] == sva_cw_chan_r[decoder]))))
+    else $error("psb_fq_read decoder %0d took a beat outside its open codeword", decoder);
+
+    // one full read on the input at a time
+    a_one_full_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_in[decoder] && !sva_in_trailer[decoder] && sva_in_read_first[decoder] |->
+        !sva_full_open_r[decoder])
+    else $error("psb_fq_read decoder %0d started a full read inside another", decoder);
+
+    // Between codewords the trailer read goes first once its first beat has
+    // waited at the channel port since the cycle before, and only then.
+    a_trailer_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_in[decoder] && sva_in_cw_first[decoder] |->
+        sva_in_trailer[decoder] == sva_trailer_waits_r[decoder])
+    else $error("psb_fq_read decoder %0d codeword order off the trailer rule", decoder);
+
+    // a trailer codeword between two codewords of a page
+    c_trailer_in_page :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_in[decoder] && sva_in_trailer[decoder] && sva_in_read_first[decoder] &&
+        sva_full_open_r[decoder]);
+
+    // a page codeword goes first because the trailer's beat has only just come
+    c_trailer_seen_late :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_in[decoder] && !sva_in_trailer[decoder] && sva_in_cw_first[decoder] &&
+        sva_trailer_waits[decoder] && !sva_trailer_waits_r[decoder]);
+
+    // a page goes in while codewords of an earlier read are still decoding
+    c_page_behind_page :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_in[decoder] && !sva_in_trailer[decoder] && sva_in_read_first[decoder] &&
+        o_dec_kind_valid[decoder]);
+  end
 `endif
 
 endmodule

@@ -28,14 +28,14 @@ module psb_resume
     output logic o_busy,
 
     // scan reads and page reads through fq
-    output logic                     o_rreq_valid,
-    input  logic                     i_rreq_ready,
-    output read_req_t                o_rreq,
+    output logic                       o_rreq_valid,
+    input  logic                       i_rreq_ready,
+    output read_req_t                  o_rreq,
     output logic        [DECODERS-1:0] o_preq_valid,
     input  logic        [DECODERS-1:0] i_preq_ready,
     output flash_addr_t [DECODERS-1:0] o_preq_addr,
-    input  logic      [DECODERS-1:0] i_page_done,
-    input  logic                     i_read_idle,
+    input  logic        [DECODERS-1:0] i_page_done,
+    input  logic                       i_read_idle,
 
     // kind of each codeword, in decoder order
     input  logic [DECODERS-1:0] i_kind_valid,
@@ -527,6 +527,59 @@ module psb_resume
   a_record_alone :
   assert property (p_record_alone)
   else $error("psb_resume page record and seal entry in the same cycle");
+
+  // Decoder of each scan read, checked in the first cycle it is offered
+  // against the page reads open in the cycle before. The last decoder to
+  // take a scan read is cleared only by a reset.
+  logic [DECODER_IW-1:0] sva_scan_last_r;
+  logic [  DECODERS-1:0] sva_open_r;
+  logic                  sva_offered_r;
+  logic                  sva_scan_new;
+  logic [DECODER_IW-1:0] sva_scan_dec;
+  logic [DECODER_IW-1:0] sva_scan_next;
+  logic [  DECODERS-1:0] sva_below;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_scan_last_r <= '0;
+      sva_open_r      <= '0;
+      sva_offered_r   <= 1'b0;
+    end else begin
+      sva_open_r    <= open;
+      sva_offered_r <= o_rreq_valid && !i_rreq_ready;
+      if (o_rreq_valid && i_rreq_ready) sva_scan_last_r <= DECODER_IW'(o_rreq.decoder);
+    end
+  end
+
+  assign sva_scan_new = o_rreq_valid && !sva_offered_r;
+  assign sva_scan_dec = DECODER_IW'(o_rreq.decoder);
+  assign sva_scan_next = (32'(sva_scan_last_r) == DECODERS - 1) ? '0 : sva_scan_last_r + 1'b1;
+  assign sva_below = (DECODERS'(1) << sva_scan_dec) - DECODERS'(1);
+
+  property p_scan_decoder;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_scan_new |-> (sva_open_r == '1) ?
+        sva_scan_dec == sva_scan_next :
+        !sva_open_r[sva_scan_dec] && (~sva_open_r & sva_below) == '0;
+  endproperty
+  a_scan_decoder :
+  assert property (p_scan_decoder)
+  else
+    $error(
+        "psb_resume scan read sent to decoder %0d, open page reads %b", sva_scan_dec, sva_open_r
+    );
+
+  // a scan read that passes decoder 0 because of its page read
+  c_scan_beside_page :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_scan_new && sva_open_r[0] && sva_open_r != '1);
+
+  // every decoder has a page read open, so the last scan read decides
+  c_scan_all_open :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sva_scan_new && sva_open_r == '1);
+
+  c_scan_wraps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_scan_new && sva_open_r == '1 && 32'(sva_scan_last_r) == DECODERS - 1);
 `endif
 
 endmodule

@@ -353,6 +353,21 @@ module psb_resume_fetch
   a_no_read_when_stopping :
   assert property (p_no_read_when_stopping)
   else $error("psb_resume_fetch page read picked while stopping");
+
+  // a page held back as the walk's channel goes once the walk moves on
+  c_walk_moved_on :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick && !i_walk_idle && !$past(
+      i_walk_idle
+  ) && addr_r[first].chan == $past(
+      i_walk_chan
+  ) && i_walk_chan != $past(
+      i_walk_chan
+  ));
+
+  // a page of the walk's own channel goes while the walk waits or has ended
+  c_walk_lapsed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick && i_walk_idle && addr_r[first].chan == i_walk_chan);
 `endif
 
 endmodule

@@ -737,6 +737,75 @@ module psb_resume_scan
   a_result_seen_when_waiting :
   assert property (p_result_seen_when_waiting)
   else $error("psb_resume_scan verdict arrived with no read in flight");
+
+  // The walk's channel in pass 2, rebuilt from the walk's own trailer reads
+  // and from the lookups that ended in a wait. A block is started when its
+  // first trailer read is offered, so the channel is that of the read on
+  // offer or else of the last one.
+  logic              sva_walking;
+  logic              sva_started_r;
+  logic [CHAN_W-1:0] sva_chan_r;
+  logic [CHAN_W-1:0] sva_chan;
+  logic              sva_lookup_r;
+  logic              sva_wait_r;
+  logic              sva_passed;
+
+  assign sva_walking = phase_r == PH_PASS2 &&
+      state_r inside {S_LIST_READ, S_LIST_WAIT, S_READ, S_LOOKUP, S_LOOKUP_WAIT};
+  assign sva_chan = o_rreq_valid ? o_rreq.addr.chan : sva_chan_r;
+  assign sva_passed = entry_r == list_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !sva_walking) begin
+      sva_started_r <= 1'b0;
+      sva_lookup_r  <= 1'b0;
+      sva_wait_r    <= 1'b0;
+    end else begin
+      if (o_rreq_valid) sva_started_r <= 1'b1;
+      sva_lookup_r <= o_lookup;
+      if (sva_lookup_r) sva_wait_r <= !(i_found || i_unplaced || o_push);
+    end
+    if (o_rreq_valid) sva_chan_r <= o_rreq.addr.chan;
+  end
+
+  property p_walk_chan;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_walking && (sva_started_r || o_rreq_valid) &&
+        !sva_wait_r && !sva_passed |-> !o_walk_idle && o_walk_chan == sva_chan;
+  endproperty
+  a_walk_chan :
+  assert property (p_walk_chan)
+  else
+    $error(
+        "psb_resume_scan walk's channel %0d, its last block started is on %0d",
+        o_walk_chan,
+        sva_chan
+    );
+
+  property p_walk_lapse;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_walking && (sva_wait_r || sva_passed) |->
+        o_walk_idle;
+  endproperty
+  a_walk_lapse :
+  assert property (p_walk_lapse)
+  else $error("psb_resume_scan walk's channel held while the walk waits or has ended");
+
+  // the channel moves on between two entries, with no lapse in between
+  c_walk_chan_moves :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_walking && sva_started_r && !sva_wait_r && !sva_passed && !$past(
+      o_walk_idle
+  ) && o_walk_chan != $past(
+      o_walk_chan
+  ));
+
+  c_walk_lapse_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sva_walking && sva_wait_r && !$past(
+      sva_wait_r
+  ));
+
+  c_walk_lapse_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_walking && sva_passed && !i_fetch_empty);
 `endif
 
 endmodule
