@@ -991,3 +991,62 @@ task automatic test_large_first_tie();
   $display("large_first_tie: %0d ties at the first choice in %0d setups", ties, setups);
   if (ties == 0) tb_error("no setup made both lanes ask in the cycle ARVALID first rose");
 endtask
+
+// Pass 2 over a dump of 42 pages preloaded into blocks of many pages: two
+// blocks of 24 on two channels, so the fetch slots hold the pages of one die
+// at a time and the second decoder has little to do, then one block of 48 on
+// one die, where no read overlaps another. The result must match the model,
+// and pass 2 must end within its bound for a channel that takes every command
+// and status at once and never pauses its read beats.
+task automatic test_large_resume_deep_blocks();
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  bit [26:0] where[int];
+  int trailers;
+  longint unsigned bound;
+
+  default_config();
+  cfg.generation = 21;
+  for (int index = 0; index < 120; index++) begin
+    entries.push_back('{index * 13 + 7, index % 4, 64'(index) << 22, index});
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (dump.n + 1 != 42) tb_fail($sformatf("the dump has %0d pages, the test needs 42", dump.n + 1));
+  flash_cmd_idle_pct = 0;
+  flash_fr_idle_pct  = 0;
+  flash_sts_idle_pct = 0;
+
+  for (int layout = 0; layout < 2; layout++) begin
+    erase_all();
+    blocks.delete();
+    if (layout == 0) begin
+      pages_per_block = 24;
+      blocks.push_back('{5, 2, 300});
+      blocks.push_back('{11, 0, 301});
+    end else begin
+      pages_per_block = 48;
+      blocks.push_back('{3, 1, 302});
+    end
+    preload_dump(dump, blocks, where);
+    scan = blocks;
+    restart_for_resume(scan);
+    large_resume(scan, 1, 0);
+
+    // every page up to the seal, and the erased page after it
+    trailers = dump.n + 2;
+    if (pass2_trailer_reads != trailers || pass2_full_reads != dump.n)
+      tb_error($sformatf(
+               "pass 2 read %0d trailers and %0d pages in full, the dump gives %0d and %0d",
+               pass2_trailer_reads,
+               pass2_full_reads,
+               trailers,
+               dump.n
+               ));
+    bound = pass2_bound(trailers, dump.n, flash_read_time + FLASH_READ_EXTRA);
+    $display("[%0d] %0d blocks: pass 2 took %0d cycles for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
+             cycle, blocks.size(), pass2_cycles, trailers, dump.n, bound,
+             real'(pass2_cycles) / real'(bound));
+    if (pass2_cycles > bound) tb_error("pass 2 took longer than its bound");
+  end
+endtask

@@ -21,6 +21,7 @@ localparam int FETCH_SLOTS_SEEN = 8;
 int chan_reads_open[MAX_CHANNELS];
 longint unsigned pass2_cycles;
 int pass2_full_reads;
+int pass2_trailer_reads;
 longint unsigned pass2_open_cycles[RESUME_DECODERS];
 int pass2_page_reads[RESUME_DECODERS];
 int decoder_idle_run[RESUME_DECODERS];
@@ -32,6 +33,7 @@ bit copy_wait_seen;
 function automatic void clear_pass2_watch();
   pass2_cycles = 0;
   pass2_full_reads = 0;
+  pass2_trailer_reads = 0;
   decoder_idle_most = 0;
   copy_waits = 0;
   for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
@@ -98,11 +100,34 @@ always @(posedge clk) begin
       if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
         chan_reads_open[chan]++;
         if (in_pass2 && fc_cmd[chan].op == FOP_READ_PAGE) pass2_full_reads++;
+        if (in_pass2 && fc_cmd[chan].op == FOP_READ_TRAILER) pass2_trailer_reads++;
       end
     end
   end
 end
 `endif
+
+// Pass 2 bound. Each read of pass 2 is charged as if it ran alone: a trailer
+// read from the walk's step through its verdict, with a page codeword ahead
+// of it at the decoder input and a long codeword ahead of it in the decoder,
+// and a page read from its pick through its status. The channel model adds
+// two cycles to its read time, one to start the read and one for its status.
+localparam int PASS2_COMMAND = 3;
+localparam int PASS2_STATUS = CHANNELS + 3;
+localparam int PASS2_WALK_STEP = 4;
+localparam int PASS2_VERDICT = 485;
+localparam int PASS2_SLOT_WAIT = 128;
+localparam int PASS2_END = 10;
+localparam int FLASH_READ_EXTRA = 2;
+
+function automatic longint unsigned pass2_bound(int trailers, int pages, int read_time);
+  longint unsigned trailer;
+  longint unsigned page;
+  trailer = PASS2_WALK_STEP + PASS2_COMMAND + read_time + 2 * CODEWORD_BEATS +
+      2 * TRAILER_BEATS + PASS2_VERDICT + PASS2_SLOT_WAIT;
+  page = PASS2_COMMAND + read_time + 2 * PAGE_BEATS + PASS2_STATUS;
+  return longint'(trailers) * trailer + longint'(pages) * page + PASS2_VERDICT + PASS2_END;
+endfunction
 
 function automatic resume_cfg_t resume_config();
   return

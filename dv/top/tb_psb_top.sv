@@ -667,6 +667,7 @@ module tb_psb_top;
       "large_resume_copies",
       "large_resume_stop",
       "large_resume_reset",
+      "large_resume_deep_blocks",
       "health",
       "health_fault",
       "health_reset",
@@ -777,6 +778,7 @@ module tb_psb_top;
   `PSB_TEST(large_resume_copies)
   `PSB_TEST(large_resume_stop)
   `PSB_TEST(large_resume_reset)
+  `PSB_TEST(large_resume_deep_blocks)
   `PSB_TEST(health)
   `PSB_TEST(health_fault)
   `PSB_TEST(health_reset)
