@@ -514,41 +514,49 @@ module psb_fq_read
   // Decoder inputs against a model of each channel's read stream. The model
   // follows the read commands in channel order and counts the beats taken at
   // the channel ports, so it knows the read, decoder and codeword of every
-  // beat without the reader order, framing or choice above.
+  // beat without the reader order, framing or choice above. Resume keeps one
+  // trailer read in flight, but fq takes more. A decoder has one trailer read
+  // on its input at a time, so the next one counts from the cycle after the
+  // last beat of the one before.
   localparam int SVA_READS = CHAN_QUEUE;
   localparam int SVA_READ_W = $clog2(SVA_READS);
+  localparam int SVA_TAG_W = 3;
 
-  reader_t [CHANNELS-1:0][ SVA_READS-1:0] sva_reads_r;
-  logic    [CHANNELS-1:0][SVA_READ_W-1:0] sva_head_r;
-  logic    [CHANNELS-1:0][  SVA_READ_W:0] sva_count_r;
-  logic    [CHANNELS-1:0][CW_COUNT_W-1:0] sva_cw_r;
-  logic    [CHANNELS-1:0][ CW_BEAT_W-1:0] sva_beat_r;
+  reader_t [CHANNELS-1:0][ SVA_READS-1:0]                sva_reads_r;
+  logic    [CHANNELS-1:0][ SVA_READS-1:0][SVA_TAG_W-1:0] sva_tags_r;
+  logic    [CHANNELS-1:0][SVA_READ_W-1:0]                sva_head_r;
+  logic    [CHANNELS-1:0][  SVA_READ_W:0]                sva_count_r;
+  logic    [CHANNELS-1:0][CW_COUNT_W-1:0]                sva_cw_r;
+  logic    [CHANNELS-1:0][ CW_BEAT_W-1:0]                sva_beat_r;
 
   // per channel
-  logic    [CHANNELS-1:0]                 sva_push;
-  logic    [CHANNELS-1:0]                 sva_beat;
-  reader_t [CHANNELS-1:0]                 sva_reader;
-  logic    [CHANNELS-1:0]                 sva_cw_short;
-  logic    [CHANNELS-1:0]                 sva_cw_first;
-  logic    [CHANNELS-1:0]                 sva_cw_end;
-  logic    [CHANNELS-1:0]                 sva_read_first;
-  logic    [CHANNELS-1:0]                 sva_read_end;
-  logic    [CHANNELS-1:0]                 sva_trailer_at_port;
+  logic    [CHANNELS-1:0]                                sva_push;
+  logic    [CHANNELS-1:0]                                sva_beat;
+  reader_t [CHANNELS-1:0]                                sva_reader;
+  logic    [CHANNELS-1:0]                                sva_cw_short;
+  logic    [CHANNELS-1:0]                                sva_cw_first;
+  logic    [CHANNELS-1:0]                                sva_cw_end;
+  logic    [CHANNELS-1:0]                                sva_read_first;
+  logic    [CHANNELS-1:0]                                sva_read_end;
+  logic    [CHANNELS-1:0]                                sva_trailer_at_port;
+  logic    [CHANNELS-1:0][ SVA_TAG_W-1:0]                sva_tag;
 
   // per decoder
-  logic    [DECODERS-1:0]                 sva_in;
-  logic    [DECODERS-1:0]                 sva_in_twice;
-  logic    [DECODERS-1:0][   CHAN_IW-1:0] sva_in_chan;
-  logic    [DECODERS-1:0]                 sva_in_trailer;
-  logic    [DECODERS-1:0]                 sva_in_cw_first;
-  logic    [DECODERS-1:0]                 sva_in_cw_end;
-  logic    [DECODERS-1:0]                 sva_in_read_first;
-  logic    [DECODERS-1:0]                 sva_in_read_end;
-  logic    [DECODERS-1:0]                 sva_trailer_waits;
-  logic    [DECODERS-1:0]                 sva_trailer_waits_r;
-  logic    [DECODERS-1:0]                 sva_cw_open_r;
-  logic    [DECODERS-1:0][   CHAN_IW-1:0] sva_cw_chan_r;
-  logic    [DECODERS-1:0]                 sva_full_open_r;
+  logic    [DECODERS-1:0]                                sva_in;
+  logic    [DECODERS-1:0]                                sva_in_twice;
+  logic    [DECODERS-1:0][   CHAN_IW-1:0]                sva_in_chan;
+  logic    [DECODERS-1:0]                                sva_in_trailer;
+  logic    [DECODERS-1:0]                                sva_in_cw_first;
+  logic    [DECODERS-1:0]                                sva_in_cw_end;
+  logic    [DECODERS-1:0]                                sva_in_read_first;
+  logic    [DECODERS-1:0]                                sva_in_read_end;
+  logic    [DECODERS-1:0]                                sva_trailer_waits;
+  logic    [DECODERS-1:0]                                sva_trailer_waits_r;
+  logic    [DECODERS-1:0]                                sva_cw_open_r;
+  logic    [DECODERS-1:0][   CHAN_IW-1:0]                sva_cw_chan_r;
+  logic    [DECODERS-1:0]                                sva_full_open_r;
+  logic    [DECODERS-1:0][ SVA_TAG_W-1:0]                sva_trailers_sent_r;
+  logic    [DECODERS-1:0][ SVA_TAG_W-1:0]                sva_trailers_in_r;
 
   // Stream position of each channel's oldest read
   always_comb begin
@@ -556,6 +564,7 @@ module psb_fq_read
       sva_push[chan] = issue && 32'(o_rcmd_chan) == chan;
       sva_beat[chan] = i_fr_tvalid[chan] && o_fr_tready[chan];
       sva_reader[chan] = sva_reads_r[chan][sva_head_r[chan]];
+      sva_tag[chan] = sva_tags_r[chan][sva_head_r[chan]];
       sva_cw_short[chan] = sva_reader[chan].trailer || sva_cw_r[chan] == CW_COUNT_W'(CHUNKS);
       sva_cw_first[chan] = sva_beat_r[chan] == '0;
       sva_cw_end[chan] = sva_beat_r[chan] == (sva_cw_short[chan] ?
@@ -591,7 +600,10 @@ module psb_fq_read
             sva_in_read_first[decoder] = sva_read_first[chan];
             sva_in_read_end[decoder]   = sva_read_end[chan];
           end
-          if (sva_trailer_at_port[chan]) sva_trailer_waits[decoder] = 1'b1;
+          // only the decoder's oldest trailer read counts
+          if (sva_trailer_at_port[chan] && sva_tag[chan] == sva_trailers_in_r[decoder]) begin
+            sva_trailer_waits[decoder] = 1'b1;
+          end
         end
       end
     end
@@ -607,6 +619,8 @@ module psb_fq_read
       sva_cw_open_r       <= '0;
       sva_cw_chan_r       <= '0;
       sva_full_open_r     <= '0;
+      sva_trailers_sent_r <= '0;
+      sva_trailers_in_r   <= '0;
     end else begin
       for (int chan = 0; chan < CHANNELS; chan++) begin
         if (sva_beat[chan]) begin
@@ -619,12 +633,20 @@ module psb_fq_read
               decoder: hold_dec[sel],
               trailer: o_rcmd.op == FOP_READ_TRAILER
           };
+          sva_tags_r[chan][sva_head_r[chan]+SVA_READ_W'(sva_count_r[chan])] <=
+              sva_trailers_sent_r[hold_dec[sel]];
         end
         sva_count_r[chan] <= sva_count_r[chan] + (SVA_READ_W + 1)'(sva_push[chan]) -
             (SVA_READ_W + 1)'(sva_beat[chan] && sva_read_end[chan]);
       end
       sva_trailer_waits_r <= sva_trailer_waits;
       for (int decoder = 0; decoder < DECODERS; decoder++) begin
+        if (issue && o_rcmd.op == FOP_READ_TRAILER && hold_dec[sel] == DEC_IW'(decoder)) begin
+          sva_trailers_sent_r[decoder] <= sva_trailers_sent_r[decoder] + 1'b1;
+        end
+        if (sva_in[decoder] && sva_in_trailer[decoder] && sva_in_read_end[decoder]) begin
+          sva_trailers_in_r[decoder] <= sva_trailers_in_r[decoder] + 1'b1;
+        end
         if (sva_in[decoder]) begin
           sva_cw_open_r[decoder] <= !sva_in_cw_end[decoder];
           sva_cw_chan_r[decoder] <= sva_in_chan[decoder];
