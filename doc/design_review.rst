@@ -453,10 +453,24 @@ Pass 2 reads on both decoders
        fills the slots with one channel's pages and runs pass 2 at about the
        speed of one decoder.
      - medium
-     - None in the design yet. The specification states the limit, and the
-       README lists it among the known issues.
-     - none yet
-     - open
+     - None. A die reads one page at a time, and with no buffer in front of
+       a decoder the channel moves a page's beats only as fast as the
+       decoder takes them, so two decoders cannot share one die's pages
+       (handing them alternate codewords leaves each codeword queued behind
+       the one before on the channel). Pages of other dies lie in later
+       entries, which the walk reaches only as slots are freed. Reaching
+       them sooner would take more slots or a walk that runs ahead of its
+       entry, which this design does not have. The specification states the
+       limit and a bound on pass 2 from the read, decode, command and status
+       times, and the README lists the limit among the known issues.
+     - top ``large_resume_deep_blocks`` (a dump of 42 pages preloaded into
+       two blocks of 24 pages on two channels and then into one block of 48,
+       each result as the model predicts and pass 2 within the bound). Pass
+       2 took 153,735 and 182,120 cycles against a bound of 219,481. With
+       two blocks decoder 0 took 34 of the 41 page reads and was busy 95.7%
+       of the pass, decoder 1 19.7%, so the pass took about 34 page reads'
+       time where the 24 pages of the first die alone need 24
+     - passes
    * - 38
      - After the walk's channel condition lapses, a page of the walk's own
        block can be read, and the walk's next trailer read on that die then
@@ -520,20 +534,37 @@ Pass 2 reads on both decoders
        on the new waits.
      - low
      - Each is stated: the pointer wraps and only a reset clears it, the
-       limit of one full read is on the decoder's input, the walk's channel
-       is that of the last entry started, the fail bit of a read status is
-       ignored, the beat is seen at the channel port a cycle late, and the
-       waits are bounded by the eight slots and the flash reads.
+       decoder is chosen from the page reads open in the cycle before the
+       scan read is offered, the limit of one full read is on the decoder's
+       input, the walk's channel is that of the last entry started, the fail
+       bit of a read status is ignored, the beat is seen at the channel port
+       a cycle late, and the waits are bounded by the eight slots and the
+       flash reads.
      - top ``resume_read_order`` (every read status of the first RESUME
        has the fail bit set, and a second RESUME follows without a reset,
        both as the model predicts). The bound on the waits is the 64-cycle
-       watch of every top-level test. The pointer cannot be seen at the
-       ports, because every scan starts with no page read open, so its
-       first scan read goes to decoder 0 whatever the pointer holds. Which
-       decoder takes a scan read, the limit on a decoder's input, the
-       walk's channel between two entries and the cycle a trailer's first
-       beat is seen are inside resume and fq, and no test checks them
-     - partly
+       watch of every top-level test. The rules inside resume and fq are
+       concurrent assertions that run in every top-level test, and each has
+       cover points for the cases where it decides something, all hit in
+       ``make test``. The scan read's decoder and pointer:
+       ``a_scan_decoder`` in ``psb_resume``, with a scan read that passes
+       decoder 0's open page read and a wrap with both decoders busy in
+       ``large_resume``. The limit on a decoder's input:
+       ``a_codeword_alone``, ``a_one_full_read`` and ``a_trailer_first`` in
+       ``psb_fq_read``, with a trailer codeword between two codewords of a
+       page and a page going in while the last one's codewords are still
+       decoding in ``large_resume`` and ``resume_fallback``. The cycle a
+       trailer's first beat is seen: ``a_trailer_first``, with a page
+       codeword going first because the trailer's beat came in that cycle in
+       ``large_resume`` and ``resume_fallback``. The walk's channel:
+       ``a_walk_chan`` and ``a_walk_lapse`` in ``psb_resume_scan``, with the
+       channel moving between entries, a page released by that move, a
+       lapse while the walk waits and a page of the walk's channel picked in
+       a lapse in ``large_resume`` and ``resume_fallback``. That a RESUME
+       keeps the pointer changes no choice, because the first scan read of
+       every RESUME finds every decoder free, goes to decoder 0 and so sets
+       the pointer
+     - passes
 
 Budgets and generations
 -----------------------

@@ -995,8 +995,10 @@ reports to resume. Its verdict comes later, once the decoder has finished
 the page. A scan read goes to the lowest-numbered decoder with no page read
 open. If every decoder has one, it goes to the decoder after the one that
 took the previous scan read, wrapping to decoder 0 (decoder 0 after a reset,
-and a RESUME does not change it). A seal copy read never meets a page read,
-because no slot is held outside pass 2.
+and a RESUME does not change it). The choice is made from the page reads
+open in the cycle before the scan read is offered, and the read keeps its
+decoder while it waits. A seal copy read never meets a page read, because no
+slot is held outside pass 2.
 
 fq holds one scan read and one page read per decoder, each in a register of
 its own. A held read is commanded once its die has no operation in flight and
@@ -1027,6 +1029,55 @@ walk's channel condition lapses and a page of the walk's own block is
 picked, the walk's next trailer read on that die waits for that page read
 and its status. Between two pages a decoder also waits for the flash read
 time and the command and status latency.
+
+The limit is set by the die and the decoder input. A die reads one page at a
+time, and with no buffer in front of a decoder a page's beats leave the
+channel only as fast as the decoder takes them, one 64-bit beat every two
+cycles. Handing alternate codewords of a page to the two decoders would not
+help, because the next codeword's beats still queue behind the current
+one's on the channel. Two decoders could share one die's pages only behind a
+buffer of at least a codeword each. Pages of other dies do sit in later scan
+list entries, but the walk reaches them only as slots are freed.
+
+Pass 2 is bounded by charging each of its reads as if it ran alone, with the
+figures below. R is the channel's read time, from the command taken to the
+first beat plus from the last beat to the status.
+
+====== ================ ========================================================
+Figure Cycles           Made of
+====== ================ ========================================================
+C      3                a pick or a walk request to the command at the channel
+                        port: the offer, fq's holding register and the
+                        channel's command slot
+S      ``CHANNELS`` + 3 a status at the channel port to the next pick on that
+                        channel: fq visits one status queue a cycle, then its
+                        holding register, the close of the read and the pick
+D      4,264            a page at the decoder input, 2 × ``PAGE_BEATS``
+W      4                the walk from a trailer verdict to its next trailer
+                        request
+V      485              a trailer verdict after its last beat, behind a long
+                        codeword in the decoder: that codeword's Chien search
+                        and readout (264 + 128), the trailer's own
+                        Berlekamp-Massey, Chien search and readout (34 + 40 +
+                        16) and the checker (3)
+====== ================ ========================================================
+
+A trailer read costs Tt = W + C + R + 264 + 40 + V + 128 cycles. The 264 is a
+page codeword already in progress at its decoder input, the 40 is its own 20
+beats, and the 128 is the readout of a long codeword that frees the chunk slot
+which the page's next codeword needs. A page read costs Tp = C + R + D + S.
+Pass 2 is counted from the cycle after the seal's own entry is written to the
+page table to the end of the pass. With nt trailer reads and np full reads it
+takes at most nt × Tt + np × Tp + V + 10 cycles, the last two terms being the
+verdict of the last page and the end of the pass. The bound holds for a
+channel that takes every command and status when offered and keeps its read
+beats coming as fast as they are taken.
+
+For example, a block of 16 pages whose last page is the seal takes 16 trailer
+reads and 15 full reads in pass 2. In the large build with R = 42 cycles,
+Tt = 966 and Tp = 4,328, so pass 2 must end within 80,871 cycles
+(16 × 966 + 15 × 4,328 + 485 + 10). The decoder input alone needs
+15 × 4,264 = 63,960 cycles for those pages.
 
 At the flash ports this gives the following, for every build:
 

@@ -182,6 +182,7 @@ fixed seeds that target uses.
 | Large build, 375 entries, two lanes | completes | sealed 152,181 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (9) and lane 1 (6); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 139,165 cycles against at least 252,480 for one decoder (1.81 times as long); each decoder took 30 page reads and had one open 96.8% and 97.0% of the pass, and no free decoder waited more than 5 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 182,062 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,374 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
+| Resume pass 2 over blocks of many pages, large build, channel model without idle cycles | result as the model, pass 2 within the specification's bound (219,481 cycles for 43 trailer reads and 41 full reads with a read time of 42 cycles) | a dump of 42 pages in two blocks of 24 pages on two channels: 153,735 cycles, decoder 0 took 34 page reads and was busy 95.7% of the pass, decoder 1 took 7 and 19.7%. The same dump in one block of 48 on one die: 182,120 cycles, all 41 page reads on decoder 0 | `top-large_resume_deep_blocks` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,465 of 98,931 cycles) dumps 114 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,485 of 26,970 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,599 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,848 cycles, time-out logged in cycle 57,849 of the phase), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 74 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
@@ -413,7 +414,6 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done` and `psb_seq` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
-| Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
+| Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48 |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
-| Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
