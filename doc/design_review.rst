@@ -461,9 +461,12 @@ Pass 2 reads on both decoders
        the one before on the channel). Pages of other dies lie in later
        entries, which the walk reaches only as slots are freed. Reaching
        them sooner would take more slots or a walk that runs ahead of its
-       entry, which this design does not have. The specification states the
-       limit and a bound on pass 2 from the read, decode, command and status
-       times, and the README lists the limit among the known issues.
+       entry, which this design does not have. Resume time has no target,
+       and by the bound below pass 2 over a full-size dump (2,189 pages, 42
+       cycles of read time) ends within about 11.6 million cycles (36 ms).
+       The specification states the limit and a bound on pass 2 from the
+       read, decode, command and status times, and the README lists the
+       limit among the known issues.
      - top ``large_resume_deep_blocks`` (a dump of 42 pages preloaded into
        two blocks of 24 pages on two channels and then into one block of 48,
        each result as the model predicts and pass 2 within the bound). Pass
@@ -564,7 +567,10 @@ Pass 2 reads on both decoders
        a lapse in ``large_resume`` and ``resume_fallback``. That a RESUME
        keeps the pointer changes no choice, because the first scan read of
        every RESUME finds every decoder free, goes to decoder 0 and so sets
-       the pointer
+       the pointer. A scan list entry naming a channel or die that the
+       build lacks is skipped and still sets the walk's channel, which the
+       specification does not say, but the scan window refuses such entries,
+       so no scan meets one
      - passes
 
 Budgets and generations
