@@ -25,7 +25,7 @@ manifest.
 
 | Feature | Where |
 |---|---|
-| Two-flop synchronized power-good lines, fault and debounce windows qualified on W+1 samples | `psb_pwrmon` |
+| Two-flop synchronized power-good lines, fault and debounce windows qualified on W+1 samples, power returns (bounce) | `psb_pwrmon` |
 | Median-of-five and IIR voltage filter, fixed-point energy estimate above dropout, stale detection | `psb_pwrmon` |
 | Phase sequencer FENCE, SHED, QUIESCE, DRAIN, JOURNAL, SEAL with per-phase budgets and commit-once | `psb_seq` |
 | Energy rule per entry with a budget loaded once and in-flight energy tracking | `psb_seq_energy` |
@@ -35,7 +35,7 @@ manifest.
 | CRC-32C and 64-bit parallel BCH encoder (GF(2^14), t = 16), 2,132-beat pages back to back | `psb_bchenc` |
 | Round-robin striping over channels and dies, in-flight table, retargets, reserve blocks, resume reads | `psb_fq` |
 | Data, journal, bitmap and seal pages, 3-bit entry status, seal built only when nothing is outstanding | `psb_ckpt` |
-| Odd syndromes, inversionless Berlekamp-Massey, 32-parallel Chien search, three chunk buffers | `psb_bchdec` |
+| Odd syndromes by Horner's rule (even ones squared), inversionless Berlekamp-Massey failing when deg Λ differs from the register length, 32-parallel Chien search skipped for a zero locator and failing when its root count differs from deg Λ, three chunk buffers | `psb_bchdec` |
 | Two-pass resume scan with seal copies, fallback and manifest, pass 2 page reads on both decoders at once with trailer reads between their codewords | `psb_resume`, `psb_fq_read` |
 | Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, room and link limits | `psb_seq_chain`, `psb_ckpt_chain` |
 | Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
