@@ -1005,6 +1005,9 @@ task automatic test_large_resume_deep_blocks();
   bit [26:0] where[int];
   int trailers;
   longint unsigned bound;
+  log_record_t seen[$];
+  longint unsigned done_at;
+  longint unsigned window;
 
   default_config();
   cfg.generation = 21;
@@ -1031,7 +1034,19 @@ task automatic test_large_resume_deep_blocks();
     preload_dump(dump, blocks, where);
     scan = blocks;
     restart_for_resume(scan);
+    drain_log(seen);
     large_resume(scan, 1, 0);
+
+    // the window at the ports, from the first trailer read of pass 2 to
+    // the RESUME_DONE pulse
+    drain_log(seen);
+    done_at = 0;
+    foreach (seen[index])
+      if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+    if (done_at == 0 || pass2_first_trailer == 0 || done_at < pass2_first_trailer)
+      tb_error($sformatf("pass 2 window not found at the ports, first trailer %0d, RESUME_DONE %0d",
+                         pass2_first_trailer, done_at));
+    window = done_at - pass2_first_trailer;
 
     // every page up to the seal, and the erased page after it
     trailers = dump.n + 2;
@@ -1044,9 +1059,9 @@ task automatic test_large_resume_deep_blocks();
                dump.n
                ));
     bound = pass2_bound(trailers, dump.n, flash_read_time + FLASH_READ_EXTRA);
-    $display("[%0d] %0d blocks: pass 2 took %0d cycles for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
-             cycle, blocks.size(), pass2_cycles, trailers, dump.n, bound,
-             real'(pass2_cycles) / real'(bound));
-    if (pass2_cycles > bound) tb_error("pass 2 took longer than its bound");
+    $display("[%0d] %0d blocks: pass 2 took %0d cycles at the ports (%0d inside) for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
+             cycle, blocks.size(), window, pass2_cycles, trailers, dump.n, bound,
+             real'(window) / real'(bound));
+    if (window > bound) tb_error("pass 2 took longer than its bound");
   end
 endtask

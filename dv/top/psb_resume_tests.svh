@@ -29,6 +29,8 @@ int decoder_idle_most;
 bit decoder_idle_reported;
 int copy_waits;
 bit copy_wait_seen;
+longint unsigned pass2_first_trailer;
+bit resume_full_seen;
 
 function automatic void clear_pass2_watch();
   pass2_cycles = 0;
@@ -36,6 +38,8 @@ function automatic void clear_pass2_watch();
   pass2_trailer_reads = 0;
   decoder_idle_most = 0;
   copy_waits = 0;
+  pass2_first_trailer = 0;
+  resume_full_seen = 0;
   for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
     pass2_open_cycles[decoder] = 0;
     pass2_page_reads[decoder] = 0;
@@ -106,6 +110,21 @@ always @(posedge clk) begin
   end
 end
 `endif
+
+// Start of pass 2 at the ports, the first trailer read commanded after a
+// full read. Pass 1 commands trailer reads only, and the seal check full
+// reads only.
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan]) begin
+        if (fc_cmd[chan].op == FOP_READ_PAGE) resume_full_seen = 1;
+        if (fc_cmd[chan].op == FOP_READ_TRAILER && resume_full_seen && pass2_first_trailer == 0)
+          pass2_first_trailer = cycle;
+      end
+    end
+  end
+end
 
 // Pass 2 bound. Each read of pass 2 is charged as if it ran alone: a trailer
 // read from the walk's step through its verdict, with a page codeword ahead
