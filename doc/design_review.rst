@@ -469,8 +469,9 @@ Pass 2 reads on both decoders
        limit among the known issues.
      - top ``large_resume_deep_blocks`` (a dump of 42 pages preloaded into
        two blocks of 24 pages on two channels and then into one block of 48,
-       each result as the model predicts and pass 2 within the bound). Pass
-       2 took 153,735 and 182,120 cycles against a bound of 219,481. With
+       each result as the model predicts and pass 2 within the bound,
+       counted at the ports). Pass 2 took 153,719 and 182,120 cycles against
+       a bound of 219,481. With
        two blocks decoder 0 took 34 of the 41 page reads and was busy 95.7%
        of the pass, decoder 1 19.7%, so the pass took about 34 page reads'
        time where the 24 pages of the first die alone need 24
@@ -572,6 +573,91 @@ Pass 2 reads on both decoders
        specification does not say, but the scan window refuses such entries,
        so no scan meets one
      - passes
+   * - 54
+     - The pass 2 bound counted from the page table write of the seal's
+       entry to the end of the pass, neither of which a testbench sees at a
+       port or register.
+     - medium
+     - Counted from the first trailer read of pass 2 commanded at its
+       channel port to the ``RESUME_DONE`` pulse, which comes one cycle after
+       the scan ends. The first command comes at least four cycles after the
+       pass starts, so the end term stays V + 10.
+     - top ``large_resume_deep_blocks``, which takes the start from the
+       channel ports and the end from the event log's timestamp. Its two
+       layouts took 153,719 and 182,120 cycles at the ports, 4 fewer than
+       the pass itself
+     - passes
+   * - 55
+     - After a fall-back there are two pass 2 runs with a seal check
+       between them, and a bound read as one window over both can be
+       exceeded legitimately (22 trailer reads, a page and four seal copies
+       at 8,000 cycles of read time).
+     - medium
+     - Each pass 2 is bounded on its own, with its own reads. The pass of G
+       ends at the command of G - 1's first seal copy, with an end term of
+       V + 10 + C, and the seal check is not counted.
+     - None. No test checks a pass 2 that ends in a fall-back against its
+       bound.
+     - partly
+   * - 56
+     - A verdict does not wait for the read's status, so with a slow status
+       a trailer read of pass 1 or a page read of pass 2 is still open when
+       a seal copy is read, and pass 2 can end with a page read open. Two
+       claims said otherwise.
+     - medium
+     - The design keeps the verdict independent of the status. The seal
+       copies are alone only between command and last beat, the verdict
+       is stated not to wait for the status, a fall-back's seal copy can
+       meet an open page read, and a RESUME with a result, like a stop, ends
+       only once every status is in.
+     - None. No test holds a status back past the verdict of its read and
+       checks these claims.
+     - partly
+   * - 57
+     - A page read counted as open from its pick, but resume sees it open
+       only from the next cycle, and its close was not given in port terms.
+       A scan read offered one cycle after a pick, or just after a status,
+       had no defined decoder.
+     - low
+     - A page read is open from the cycle after its pick, two cycles before
+       its command at the earliest, through the second cycle after fq takes
+       its status at the channel port. A scan read is offered in the cycle
+       after the walk requests it, at least two cycles before its command.
+     - ``a_scan_decoder`` in ``psb_resume`` checks the choice against the
+       reads open in the cycle before the offer. No test checks the edges
+       at the ports.
+     - partly
+   * - 58
+     - The bound used one read time R where channels or read types differ,
+       and had the status handshake the wrong way round.
+     - low
+     - R is the largest read time of the channels the pass reads, for both
+       read types, and the channel offers each status as soon as its read
+       time allows.
+     - None. Every channel of the model has the same read time in
+       ``large_resume_deep_blocks``.
+     - partly
+   * - 59
+     - The example's 16 trailer reads hold only with 16 pages per block,
+       and the text did not say that pass 2 ends a block at its first erased
+       page.
+     - low
+     - The example sets ``PAGES_PER_BLOCK`` to 16 and gives the 17th read
+       for larger blocks, and pass 2 is stated to end a block at the first
+       erased page, as the design does.
+     - top ``large_resume_deep_blocks`` (N + 2 trailer reads with blocks
+       of 24 and 48 pages, the last read being the erased page after the
+       seal)
+     - passes
+   * - 60
+     - A trailer read on another die of the walk's channel is commanded at
+       once after a lapse, but its beats wait behind the page picked in the
+       lapse. The text mentioned only the same die.
+     - low
+     - Both cases are stated. The bound is unchanged, because the page's
+       own charge covers the wait.
+     - None for another die. The same die is row 38.
+     - partly
 
 Budgets and generations
 -----------------------

@@ -912,6 +912,7 @@ generation. A copy that fails is counted and the next one is tried. The
 passing copy's page CRC list and not-placed bits are loaded.
 
 Pass 2 clears the page table and walks the scan list again, reading trailers.
+Like pass 1, it ends a block at the first erased page.
 For each accepted trailer that is not a seal, with sequence number s below
 N, whose generation is the one that the candidate's links give for s, whose
 page is not found yet and not flagged not placed, the page is read in full.
@@ -935,13 +936,17 @@ reaches a copy of a page whose earlier copy still holds a slot. It then waits
 for that verdict and looks the page up again. The copy recorded is therefore
 always the first one in scan order that passes, and the counters are the same
 as for pages read one at a time. Pass 2 ends once the walk has passed the last
-entry and no slot is held. These waits are bounded by the eight slots and by
-the progress of the flash reads.
+entry and no slot is held. A slot is freed by the verdict, which does not
+wait for the read's status, so a page read can still be open when pass 2
+ends. A RESUME that ends with a result, like a stop, returns to IDLE only
+once every read commanded has returned its status. The waits of the walk are
+bounded by the eight slots and by the progress of the flash reads.
 
 If no seal copy passes, or a page is missing, resume falls back once to
-G - 1, when it has seal copies. If that fails too, the result is "no valid
-dump". Every loop is bounded by the scan list length, the pages per block, the
-four seal copies and the two candidates.
+G - 1, when it has seal copies. The seal check of G - 1 starts as soon as
+pass 2 of G ends, without waiting for the statuses still due. If that fails
+too, the result is "no valid dump". Every loop is bounded by the scan list
+length, the pages per block, the four seal copies and the two candidates.
 
 A fault qualified during RESUME stops the scan. No further read is
 requested, and pages not yet picked for a decoder are dropped from the
@@ -990,15 +995,21 @@ order, is picked and its full read is commanded first. The page in slot 1 then
 waits, because its channel has a page read open, and its full read follows on
 that channel once fq has taken the status of the first.
 
-A page read is *open* from its pick until fq has taken its status, which fq
-reports to resume. Its verdict comes later, once the decoder has finished
-the page. A scan read goes to the lowest-numbered decoder with no page read
-open. If every decoder has one, it goes to the decoder after the one that
-took the previous scan read, wrapping to decoder 0 (decoder 0 after a reset,
-and a RESUME does not change it). The choice is made from the page reads
-open in the cycle before the scan read is offered, and the read keeps its
-decoder while it waits. A seal copy read never meets a page read, because no
-slot is held outside pass 2.
+A page read is *open* from the cycle after its pick, which is the first
+cycle of its offer, until fq has taken its status, which fq reports to
+resume. At the channel port that is from two cycles before its command, or
+earlier when the command waits for its die or channel, through the second
+cycle after the status is taken. The verdict can come before or after the
+status, because it waits only for the decoder. A scan read goes to the
+lowest-numbered decoder with no page read open. If every decoder has one, it
+goes to the decoder after the one that took the previous scan read, wrapping
+to decoder 0 (decoder 0 after a reset, and a RESUME does not change it). The
+scan read is offered from the cycle after the walk requests it, the choice
+is made from the page reads open in the cycle before that offer, and the
+read keeps its decoder while it waits. At the channel port the choice is
+therefore made three cycles before the command at the latest. After a
+fall-back the first seal copy of G - 1 can meet a page read of G that is
+still open, and its decoder is chosen like that of any scan read.
 
 fq holds one scan read and one page read per decoder, each in a register of
 its own. A held read is commanded once its die has no operation in flight and
@@ -1025,9 +1036,11 @@ least two channels other than the walk's, because page reads of one channel
 go one at a time. The pages of one scan list entry all sit on one channel,
 so a dump whose blocks hold many pages each fills the slots with pages of
 one channel and runs pass 2 at about the speed of one decoder. When the
-walk's channel condition lapses and a page of the walk's own block is
-picked, the walk's next trailer read on that die waits for that page read
-and its status. Between two pages a decoder also waits for the flash read
+walk's channel condition lapses and a page on the walk's channel is picked,
+the walk's next trailer read waits for it. On the same die it waits for the
+page read and its status. On another die of that channel it is commanded at
+once, but its beats follow the page's, because a channel returns read data
+in command order. Between two pages a decoder also waits for the flash read
 time and the command and status latency.
 
 The limit is set by the die and the decoder input. A die reads one page at a
@@ -1041,7 +1054,9 @@ list entries, but the walk reaches them only as slots are freed.
 
 Pass 2 is bounded by charging each of its reads as if it ran alone, with the
 figures below. R is the channel's read time, from the command taken to the
-first beat plus from the last beat to the status.
+first beat plus from the last beat to the status. Where read times differ,
+R is the largest of those of the channels that the pass reads, for trailer
+and page reads alike.
 
 ====== ================ ========================================================
 Figure Cycles           Made of
@@ -1066,15 +1081,28 @@ A trailer read costs Tt = W + C + R + 264 + 40 + V + 128 cycles. The 264 is a
 page codeword already in progress at its decoder input, the 40 is its own 20
 beats, and the 128 is the readout of a long codeword that frees the chunk slot
 which the page's next codeword needs. A page read costs Tp = C + R + D + S.
-Pass 2 is counted from the cycle after the seal's own entry is written to the
-page table to the end of the pass. With nt trailer reads and np full reads it
-takes at most nt × Tt + np × Tp + V + 10 cycles, the last two terms being the
-verdict of the last page and the end of the pass. The bound holds for a
-channel that takes every command and status when offered and keeps its read
-beats coming as fast as they are taken.
 
-For example, a block of 16 pages whose last page is the seal takes 16 trailer
-reads and 15 full reads in pass 2. In the large build with R = 42 cycles,
+Pass 2 is counted at the ports, from the cycle its first trailer read is
+commanded at the channel port to the cycle ``RESUME_DONE`` pulses. With nt
+trailer reads and np full reads it takes at most nt × Tt + np × Tp + V + 10
+cycles, the last two terms being the verdict of the last page and the end of
+the pass. The 10 covers the freed slot, the end of the walk and the
+``RESUME_DONE`` pulse, which comes in the cycle after the scan ends. A status
+still due when the walk ends is charged in the S of its read, because the
+pulse comes three cycles after fq takes the last status. The first trailer read is commanded at least four cycles
+after pass 2 starts (the scan list read, the request, fq's holding register
+and the command slot), and those cycles are not counted. After a fall-back
+each pass 2 is bounded on its own, with its own reads. The pass of G then
+ends at the command of the first seal copy of G - 1, and its end term is
+V + 10 + C because that copy is requested in the cycle after the pass ends.
+The seal check of G - 1 is not counted. The bound holds for a channel that
+takes every command when offered, offers each status as soon as its read
+time allows and keeps its read beats coming as fast as they are taken.
+
+For example, take a scan list of one block with ``PAGES_PER_BLOCK`` = 16
+whose last page is the seal. Pass 2 takes 16 trailer reads and 15 full
+reads. With more pages per block it also reads page 16, finds it erased and
+takes 17 trailer reads. In the large build with R = 42 cycles,
 Tt = 966 and Tp = 4,328, so pass 2 must end within 80,871 cycles
 (16 × 966 + 15 × 4,328 + 485 + 10). The decoder input alone needs
 15 × 4,264 = 63,960 cycles for those pages.
@@ -1084,7 +1112,8 @@ At the flash ports this gives the following, for every build:
 * Trailer reads come one at a time, in scan order, in both passes. A scan
   read is commanded only after the last beat of the previous scan read.
 * In the seal check the seal copies are read in full one at a time, and no
-  other read is in flight beside them.
+  other read is between its command and its last beat beside them. A
+  status of a read of pass 1 or pass 2 can still be due.
 * In pass 2, full reads (``FOP_READ_PAGE``) overlap the trailer reads. At
   most ``DECODERS`` full reads are between their command and their status
   at once, no two of them on one channel. Every full read follows the pass 2

@@ -182,7 +182,7 @@ fixed seeds that target uses.
 | Large build, 375 entries, two lanes | completes | sealed 152,181 cycles after the line dropped | `top-large_dump` |
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (9) and lane 1 (6); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 139,165 cycles against at least 252,480 for one decoder (1.81 times as long); each decoder took 30 page reads and had one open 96.8% and 97.0% of the pass, and no free decoder waited more than 5 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 182,062 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,374 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
-| Resume pass 2 over blocks of many pages, large build, channel model without idle cycles | result as the model, pass 2 within the specification's bound (219,481 cycles for 43 trailer reads and 41 full reads with a read time of 42 cycles) | a dump of 42 pages in two blocks of 24 pages on two channels: 153,735 cycles, decoder 0 took 34 page reads and was busy 95.7% of the pass, decoder 1 took 7 and 19.7%. The same dump in one block of 48 on one die: 182,120 cycles, all 41 page reads on decoder 0 | `top-large_resume_deep_blocks` |
+| Resume pass 2 over blocks of many pages, large build, channel model without idle cycles | result as the model, pass 2 within the specification's bound (219,481 cycles for 43 trailer reads and 41 full reads with a read time of 42 cycles), counted at the ports from the first pass 2 trailer command to `RESUME_DONE` | a dump of 42 pages in two blocks of 24 pages on two channels: 153,719 cycles, decoder 0 took 34 page reads and was busy 95.7% of the pass, decoder 1 took 7 and 19.7%. The same dump in one block of 48 on one die: 182,120 cycles, all 41 page reads on decoder 0 | `top-large_resume_deep_blocks` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,465 of 98,931 cycles) dumps 114 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,485 of 26,970 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,599 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,848 cycles, time-out logged in cycle 57,849 of the phase), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 74 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
