@@ -996,8 +996,9 @@ endtask
 // blocks of 24 on two channels, so the fetch slots hold the pages of one die
 // at a time and the second decoder has little to do, then one block of 48 on
 // one die, where no read overlaps another. The result must match the model,
-// and pass 2 must end within its bound for a channel that takes every command
-// and status at once and never pauses its read beats.
+// and pass 2, counted at the ports, must end within its bound for a channel
+// that takes every command at once, offers each status as soon as its read
+// time allows and never pauses its read beats.
 task automatic test_large_resume_deep_blocks();
   model_entry_t entries[$];
   model_dump dump;
