@@ -294,7 +294,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 |  | 2 | | | | | | | | | | not reached in the run time |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | not reached in the run time |
-| `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
 | `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
@@ -412,7 +412,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq` and `psb_pwrmon` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
