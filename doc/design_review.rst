@@ -125,8 +125,9 @@ First review
        the decoder's layout blocks the syndromes and the Berlekamp-Massey
        block are routed (``make pnr UNIT=psb_bchdec_syn``, +204.1 ps, and
        ``make pnr UNIT=psb_bchdec_bm``, +1,133.1 ps setup at WC). The Chien
-       block has not finished a layout, and the rest of the decoder is not
-       laid out yet
+       block is routed with +917.5 ps setup at WC but misses hold at BC by
+       4.4 ps on an output (``make pnr UNIT=psb_bchdec_chien``), and the rest
+       of the decoder is not laid out yet
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.

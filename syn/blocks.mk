@@ -27,10 +27,10 @@ PNR_BLOCKS = \
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 
-# The Chien search's own clock tree measured 152 to 193 ps at BC and 240 to
-# 292 ps at WC after global routing at 35%, and at the top the flops across
+# The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
+# 286 ps at WC in its routed layout at 35%, and at the top the flops across
 # its ports sit behind a tree balanced to it.
-PNR_LATENCY_psb_bchdec_chien = 152 292
+PNR_LATENCY_psb_bchdec_chien = 143 286
 # At 43% and the platform's density of 0.60 the placer saw 10% of its
 # routing tiles over capacity and the detailed router still had 7,000
 # violations after 50 minutes, so the cells are spread further (3% of the

@@ -254,7 +254,7 @@ directly is launched at least 60 + 30 ps after the edge, and an output must
 hold until 123 + 30 ps after it. A block whose own tree is much deeper than
 that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
 the earliest BC and latest WC insertion delay measured on an earlier layout
-of the block. `psb_bchdec_chien` is timed against 152 and 292 ps. Note
+of the block. `psb_bchdec_chien` is timed against 143 and 286 ps. Note
 that a path from an input straight to an output loses the spread between
 the two figures, because it is launched on the late one and captured on the
 early one. Hold repair aims 20 ps above zero, because the routed parasitics
@@ -283,9 +283,9 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% after global routing | | | | | | | | detailed router ran out of memory, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see below |
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
@@ -358,8 +358,22 @@ setup and hold slack was positive (WC setup +866.4 ps, BC hold +19.8 ps at
 `o_res_mask[31]`). The detailed router stood at 5,354 violations 90% of the
 way through its first pass when the machine ran out of memory, and the
 kernel killed it at 13.6 GB. On the larger die the clock tree came out at
-152 to 193 ps at BC and 240 to 292 ps at WC after global routing, so
-`syn/blocks.mk` now holds those figures for the next run.
+152 to 193 ps at BC and 240 to 292 ps at WC after global routing.
+
+The third layout, on the same RTL and settings, was timed against those
+152 and 292 ps. Its detailed router went from 8,454 violations after the
+first pass to none in 64 minutes, and the whole run took 85 minutes at a
+peak of 14.5 GB. Every setup and hold slack is positive except BC hold,
+which misses by 4.4 ps at `o_res_mask[30]`. That output comes straight from
+a flop through eight hold buffers and the output buffer, and at the fast
+corner it must hold until 322 ps, the late unit clock plus 30 ps. The
+repair after global routing (1,068 hold buffers in clock tree synthesis
+and 297 after global routing) left every endpoint at least 20.0 ps above
+zero on estimated parasitics, and the routed wires took more than that
+margin back on this output. Timed at the routed tree's own insertion delays
+(143 to 181 ps at BC and 232 to 286 ps at WC), every slack is positive, the
+worst being +30.9 ps of BC hold. `syn/blocks.mk` now holds the routed
+figures, 143 and 286 ps, for the next run, which has not been made.
 
 `psb_bchdec_bm` passes at the default unit clock, although its own tree is
 deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
@@ -412,7 +426,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. It has had its two layout attempts on the current RTL, so the rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` failed WC setup by 53.2 ps on a combinational path from `i_count` to `o_fetch_valid` that the RTL no longer has, and has not been laid out since. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
