@@ -258,8 +258,10 @@ of the block. `psb_bchdec_chien` is timed against 143 and 286 ps. Note
 that a path from an input straight to an output loses the spread between
 the two figures, because it is launched on the late one and captured on the
 early one. Hold repair aims 20 ps above zero, because the routed parasitics
-cost up to 16 ps of hold slack against the estimate that the repair after
-global routing works from.
+cost `psb_bchdec_syn` and `psb_bchenc` up to 16 ps of hold slack against
+the estimate that the repair after global routing works from. That margin
+is not always enough, because `psb_fq_die` and `psb_bchdec_chien` lost
+about 21 and 24 ps at one output each (see below).
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
@@ -287,9 +289,9 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,831 | 0 | 6,357 | 34% | +197.4 | +32.6 | +1,004.4 | -1.2 | +19.8 | 0 | 0 | failed BC hold by 1.2 ps at `o_block[141]`, see below |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not run, because `psb_fq_die` does not pass |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 |  | 2 | | | | | | | | | | not reached in the run time |
@@ -392,8 +394,19 @@ after both 40% budgets, and it missed WC setup by 53.2 ps (29.6 ps at the
 block's own clock latency). The RTL now registers that compare when the
 refill picks the die, so `o_fetch_valid` comes from flops, and a
 `POOL_COUNT` write in the cycle before the look holds the look for one
-cycle (`i_count_write`, one more port). The block has not been laid out
-again since.
+cycle (`i_count_write`, one more port).
+
+Laid out again on that RTL, `psb_fq_die` routes clean in 35 minutes at a
+peak of 6.5 GB and meets setup at both corners (+197.4 ps at WC), but it
+misses BC hold by 1.2 ps at `o_block[141]`. That output comes straight
+from a flop through its output buffer. The repair after global routing
+left every endpoint at least 15 ps above zero on estimated parasitics and
+added no buffer to this one, and the routed design lost about 21 ps on it.
+`psb_bchdec_chien` misses BC hold the same way, on a flop-driven output,
+so both blocks show that 20 ps of hold margin does not always cover the
+difference between the estimated and the routed parasitics. Timed at its
+own routed tree (81 to 102 ps at BC), `psb_fq_die` passes every check, the
+worst being +19.8 ps of BC hold.
 
 `psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
 ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
@@ -426,7 +439,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. It has had its two layout attempts on the current RTL, so the rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` failed WC setup by 53.2 ps on a combinational path from `i_count` to `o_fetch_valid` that the RTL no longer has, and has not been laid out since. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
