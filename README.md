@@ -400,8 +400,9 @@ Laid out again on that RTL, `psb_fq_die` routes clean in 35 minutes at a
 peak of 6.5 GB and meets setup at both corners (+197.4 ps at WC), but it
 misses BC hold by 1.2 ps at `o_block[141]`. That output comes straight
 from a flop through its output buffer. The repair after global routing
-left every endpoint at least 15 ps above zero on estimated parasitics and
-added no buffer to this one, and the routed design lost about 21 ps on it.
+left every endpoint at least 20.0 ps above zero on estimated parasitics
+and added no buffer to this one, and the routed design lost 21.2 ps or more
+on it.
 `psb_bchdec_chien` misses BC hold the same way, on a flop-driven output,
 so both blocks show that 20 ps of hold margin does not always cover the
 difference between the estimated and the routed parasitics. Timed at its
