@@ -58,7 +58,9 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30
-# The RAM macros of psb_wcq are 99% of its cell area. At 40% its die came
-# out 424 µm square, with a clock tree 474 to 844 ps deep at WC and a
-# detailed router that grew past 11 GB, so it is packed tighter.
-PNR_UTIL_psb_wcq = 55
+# The RAM macros of psb_wcq are 99% of its cell area. At 55% its clock tree
+# spread to 561 to 1,219 ps at WC and the hold buffers after global routing
+# could not be placed between the macros, while at 40% it was clean after
+# global routing. Its detailed router needs a quiet machine at 40% (11.1 GB
+# and still growing when memory ran out).
+PNR_UTIL_psb_wcq = 40

@@ -299,7 +299,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
-| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
+| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -427,9 +427,17 @@ came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
 routing, with the RAM clock pins at the late end. Setup and hold were
 repaired after global routing (217 hold buffers), but the detailed router
 grew to 11.1 GB in its second pass and was killed when the machine ran out
-of memory. `syn/blocks.mk` now packs it at 55%, which shortens both the
-clock tree and the router's grid, and it has not been laid out that way
-yet.
+of memory.
+
+Packed at 55% to shorten the router's grid, `psb_wcq` did worse. Its clock
+tree after clock tree synthesis spread from 561 to 1,219 ps at WC (406 to
+990 ps at BC), with both ends at RAM clock pins, and the input capture
+flops (`ins_buf_*` and `fl_buf_*`) sat about 650 ps behind the unit clock.
+Hold repair in clock tree synthesis stopped at -406.7 ps, and after global
+routing detailed placement could not fit 177 cells, most of them hold
+buffers, between the macros, so the run stopped in global routing.
+`syn/blocks.mk` sets it back to 40%, and its next run needs a machine with
+about 14 GB to spare for the detailed router.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router goes from 9,838 violations after the first pass to none,
@@ -440,7 +448,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
