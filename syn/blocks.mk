@@ -55,11 +55,6 @@ PNR_PARAMS_psb_rdma   = LANES 2 AXI_DATA_W 256 ENTRIES 8192
 PNR_PARAMS_psb_seq    = ENTRIES 8192
 PNR_PARAMS_psb_wcq    = ENTRIES 8192
 
-# The routed psb_regs had its own clock tree at 116 to 145 ps at BC and 203
-# to 251 ps at WC, and timed at those figures its reset-gated outputs missed
-# BC hold by 4.3 ps.
-PNR_LATENCY_psb_regs = 116 251
-
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30

@@ -295,7 +295,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | not reached in the run time |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
@@ -447,8 +447,20 @@ The block gates four of its outputs (`o_cmd_valid`, `o_pready`,
 none of them is asserted while the block is in reset. That makes a path
 from an input straight to an output, which must hold until the late unit
 clock plus 30 ps from an input that may change 30 ps after the ideal edge,
-and hold repair had bought only the 123 ps of the default figures.
-`syn/blocks.mk` now gives the block its routed figures, 116 and 251 ps.
+and hold repair had bought only the 123 ps of the default figures. Laid
+out again against its routed figures, 116 and 251 ps, the block stopped in
+clock tree synthesis. Every output that comes from a flop then has to hold
+until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
+and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
+buffers. The block is therefore timed at the default figures again.
+
+`psb_rdma` stopped in clock tree synthesis. Before repair, 2,363
+endpoints missed hold by up to 223.4 ps, nearly all of them flops that
+capture an input directly (`tag_pending_r`, the tag FIFO and each lane's
+`ring_limit_r`). Its clock tree, with 3,674 flops and 20 RAM macros, puts
+those flops far behind the 60 ps early edge of the unit clock, and hold
+repair reached the flow's buffer limit (RSZ-0060) after 5,021 buffers with
+-168.4 ps still left.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router goes from 9,838 violations after the first pass to none,
@@ -459,7 +471,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on its input capture flops reached the flow's buffer limit. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
