@@ -455,10 +455,11 @@ and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
 buffers. The block is therefore timed at the default figures again.
 
 `psb_rdma` stopped in clock tree synthesis. Before repair, 2,363
-endpoints missed hold by up to 223.4 ps, nearly all of them flops that
-capture an input directly (`tag_pending_r`, the tag FIFO and each lane's
-`ring_limit_r`). Its clock tree, with 3,674 flops and 20 RAM macros, puts
-those flops far behind the 60 ps early edge of the unit clock, and hold
+endpoints missed hold by up to 223.4 ps, the worst of them at flops loaded
+from the inputs through little logic (each lane's `ring_limit_r` from
+`i_cfg`, `tag_pending_r` and the tag FIFO). Its clock tree, with 3,674
+register sinks and 20 RAM macros, puts those flops far behind the 60 ps
+early edge of the unit clock, and hold
 repair reached the flow's buffer limit (RSZ-0060) after 5,021 buffers with
 -168.4 ps still left.
 
