@@ -295,7 +295,7 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
@@ -431,11 +431,12 @@ of memory.
 
 Packed at 55% to shorten the router's grid, `psb_wcq` did worse. Its clock
 tree after clock tree synthesis spread from 561 to 1,219 ps at WC (406 to
-990 ps at BC), with both ends at RAM clock pins, and the input capture
-flops (`ins_buf_*` and `fl_buf_*`) sat about 650 ps behind the unit clock.
-Hold repair in clock tree synthesis stopped at -406.7 ps, and after global
-routing detailed placement could not fit 177 cells, most of them hold
-buffers, between the macros, so the run stopped in global routing.
+990 ps at BC), with both ends at RAM clock pins, and its flops got their
+clock several hundred picoseconds after the early edge of the unit clock.
+Hold repair in clock tree synthesis started at -665.8 ps and stopped at
+-406.7 ps, and after global routing detailed placement could not fit 177
+cells, most of them hold buffers, between the macros, so the run stopped
+in global routing.
 `syn/blocks.mk` sets it back to 40%, and its next run needs a machine with
 about 14 GB to spare for the detailed router.
 
@@ -459,9 +460,8 @@ endpoints missed hold by up to 223.4 ps, the worst of them at flops loaded
 from the inputs through little logic (each lane's `ring_limit_r` from
 `i_cfg`, `tag_pending_r` and the tag FIFO). Its clock tree, with 3,674
 register sinks and 20 RAM macros, puts those flops far behind the 60 ps
-early edge of the unit clock, and hold
-repair reached the flow's buffer limit (RSZ-0060) after 5,021 buffers with
--168.4 ps still left.
+early edge of the unit clock, and hold repair reached the flow's buffer
+limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router goes from 9,838 violations after the first pass to none,
