@@ -376,6 +376,8 @@ margin back on this output. Timed at the routed tree's own insertion delays
 (143 to 181 ps at BC and 232 to 286 ps at WC), every slack is positive, the
 worst being +30.9 ps of BC hold. `syn/blocks.mk` now holds the routed
 figures, 143 and 286 ps, for the next run, which has not been made.
+Re-timed on the same routed design with those two figures, every slack is
+positive, but BC hold at `o_res_mask[30]` is only +1.6 ps.
 
 `psb_bchdec_bm` passes at the default unit clock, although its own tree is
 deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
