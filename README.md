@@ -474,7 +474,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on its input capture flops reached the flow's buffer limit. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. The rest of the decoder (`psb_bchdec`), which takes it as a macro, has not been laid out. `psb_fq_die` routes clean on its current RTL but misses BC hold by 1.2 ps at `o_block[141]`, another flop-driven output, for the same reason, so `psb_fq_place`, which takes it as a macro, and `psb_fq` have not been laid out. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` and `psb_fq_die` route clean but miss BC hold by 4.4 and 1.2 ps at outputs that come straight from flops (`o_res_mask[30]` and `o_block[141]`), because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec`, `psb_fq_place` and `psb_fq` wait for the blocks they take as macros, and `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry share a channel and page reads of one channel go one at a time, so a dump whose blocks hold many pages each fills the fetch slots with one channel's pages and runs pass 2 at about the speed of one decoder (case 37 of `doc/design_review.rst`). The real dumps of the large tests hold about one page a block, and the fall-back scan of `top-large_resume`, over a preloaded generation with 16 pages in one block, shows the effect |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | Review case 43 only partly tested | `top-resume_read_order` checks that the fail bit of a read status is ignored and that a second RESUME without a reset matches the model. The scan read's decoder pointer cannot be seen at the ports, because every scan starts with no page read open and its first scan read goes to decoder 0. Which decoder takes a scan read, the limit on a decoder's input, the walk's channel between two entries and the cycle in which a trailer's first beat is seen are inside resume and fq, and no test checks them (`doc/design_review.rst`) |
