@@ -398,8 +398,8 @@ refill picks the die, so `o_fetch_valid` comes from flops, and a
 `POOL_COUNT` write in the cycle before the look holds the look for one
 cycle (`i_count_write`, one more port).
 
-Laid out again on that RTL, `psb_fq_die` routes clean in 35 minutes at a
-peak of 6.5 GB and meets setup at both corners (+197.4 ps at WC), but it
+Laid out again on that RTL, `psb_fq_die` routes clean at a peak of 6.5 GB
+and meets setup at both corners (+197.4 ps at WC), but it
 misses BC hold by 1.2 ps at `o_block[141]`. That output comes straight
 from a flop through its output buffer. The repair after global routing
 left every endpoint at least 20.0 ps above zero on estimated parasitics
