@@ -27,10 +27,10 @@ PNR_BLOCKS = \
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 
-# The Chien search's own clock tree measured 152 to 193 ps at BC and 240 to
-# 292 ps at WC after global routing at 35%, and at the top the flops across
+# The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
+# 286 ps at WC in its routed layout at 35%, and at the top the flops across
 # its ports sit behind a tree balanced to it.
-PNR_LATENCY_psb_bchdec_chien = 152 292
+PNR_LATENCY_psb_bchdec_chien = 143 286
 # At 43% and the platform's density of 0.60 the placer saw 10% of its
 # routing tiles over capacity and the detailed router still had 7,000
 # violations after 50 minutes, so the cells are spread further (3% of the
@@ -58,7 +58,9 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30
-# The RAM macros of psb_wcq are 99% of its cell area. At 40% its die came
-# out 424 µm square, with a clock tree 474 to 844 ps deep at WC and a
-# detailed router that grew past 11 GB, so it is packed tighter.
-PNR_UTIL_psb_wcq = 55
+# The RAM macros of psb_wcq are 99% of its cell area. At 55% its clock tree
+# spread to 561 to 1,219 ps at WC and the hold buffers after global routing
+# could not be placed between the macros, while at 40% it was clean after
+# global routing. Its detailed router needs a quiet machine at 40% (11.1 GB
+# and still growing when memory ran out).
+PNR_UTIL_psb_wcq = 40

@@ -251,12 +251,14 @@ directly is launched at least 60 + 30 ps after the edge, and an output must
 hold until 123 + 30 ps after it. A block whose own tree is much deeper than
 that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
 the earliest BC and latest WC insertion delay measured on an earlier layout
-of the block. `psb_bchdec_chien` is timed against 152 and 292 ps. Note
+of the block. `psb_bchdec_chien` is timed against 143 and 286 ps. Note
 that a path from an input straight to an output loses the spread between
 the two figures, because it is launched on the late one and captured on the
 early one. Hold repair aims 20 ps above zero, because the routed parasitics
-cost up to 16 ps of hold slack against the estimate that the repair after
-global routing works from.
+cost `psb_bchdec_syn` and `psb_bchenc` up to 16 ps of hold slack against
+the estimate that the repair after global routing works from. That margin
+is not always enough, because `psb_fq_die` and `psb_bchdec_chien` lost
+about 21 and 24 ps at one output each (see below).
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
@@ -280,21 +282,21 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% after global routing | | | | | | | | detailed router ran out of memory, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see below |
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not reached in the run time |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,224 | 0 | 6,224 | 34% | -53.2 | +51.4 | +275.4 | +1.0 | -29.6 | 0 | 0 | failed WC setup on `i_count` to `o_fetch_valid`, a path the RTL no longer has, see below |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not reached in the run time |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,831 | 0 | 6,357 | 34% | +197.4 | +32.6 | +1,004.4 | -1.2 | +19.8 | 0 | 0 | failed BC hold by 1.2 ps at `o_block[141]`, see below |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not run, because `psb_fq_die` does not pass |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 |  | 2 | | | | | | | | | | not reached in the run time |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 |  | 20 | | | | | | | | | | not reached in the run time |
-| `psb_fence` | none | 12,699 |  | 0 | | | | | | | | | | not reached in the run time |
-| `psb_pwrmon` | none | 8,884 |  | 0 | | | | | | | | | | not reached in the run time |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
+| `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
+| `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
-| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory, see below |
+| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -355,8 +357,24 @@ setup and hold slack was positive (WC setup +866.4 ps, BC hold +19.8 ps at
 `o_res_mask[31]`). The detailed router stood at 5,354 violations 90% of the
 way through its first pass when the machine ran out of memory, and the
 kernel killed it at 13.6 GB. On the larger die the clock tree came out at
-152 to 193 ps at BC and 240 to 292 ps at WC after global routing, so
-`syn/blocks.mk` now holds those figures for the next run.
+152 to 193 ps at BC and 240 to 292 ps at WC after global routing.
+
+The third layout, on the same RTL and settings, was timed against those
+152 and 292 ps. Its detailed router went from 8,454 violations after the
+first pass to none in 64 minutes, and the whole run took 85 minutes at a
+peak of 14.5 GB. Every setup and hold slack is positive except BC hold,
+which misses by 4.4 ps at `o_res_mask[30]`. That output comes straight from
+a flop through eight hold buffers and the output buffer, and at the fast
+corner it must hold until 322 ps, the late unit clock plus 30 ps. The
+repair after global routing (1,068 hold buffers in clock tree synthesis
+and 297 after global routing) left every endpoint at least 20.0 ps above
+zero on estimated parasitics, and the routed wires took more than that
+margin back on this output. Timed at the routed tree's own insertion delays
+(143 to 181 ps at BC and 232 to 286 ps at WC), every slack is positive, the
+worst being +30.9 ps of BC hold. `syn/blocks.mk` now holds the routed
+figures, 143 and 286 ps, for the next run, which has not been made.
+Re-timed on the same routed design with those two figures, every slack is
+positive, but BC hold at `o_res_mask[30]` is only +1.6 ps.
 
 `psb_bchdec_bm` passes at the default unit clock, although its own tree is
 deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
@@ -375,8 +393,20 @@ after both 40% budgets, and it missed WC setup by 53.2 ps (29.6 ps at the
 block's own clock latency). The RTL now registers that compare when the
 refill picks the die, so `o_fetch_valid` comes from flops, and a
 `POOL_COUNT` write in the cycle before the look holds the look for one
-cycle (`i_count_write`, one more port). The block has not been laid out
-again since.
+cycle (`i_count_write`, one more port).
+
+Laid out again on that RTL, `psb_fq_die` routes clean at a peak of 6.5 GB
+and meets setup at both corners (+197.4 ps at WC), but it
+misses BC hold by 1.2 ps at `o_block[141]`. That output comes straight
+from a flop through its output buffer. The repair after global routing
+left every endpoint at least 20.0 ps above zero on estimated parasitics
+and added no buffer to this one, and the routed design lost 21.2 ps or more
+on it.
+`psb_bchdec_chien` misses BC hold the same way, on a flop-driven output,
+so both blocks show that 20 ps of hold margin does not always cover the
+difference between the estimated and the routed parasitics. Timed at its
+own routed tree (81 to 102 ps at BC), `psb_fq_die` passes every check, the
+worst being +19.8 ps of BC hold.
 
 `psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
 ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
@@ -396,9 +426,41 @@ came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
 routing, with the RAM clock pins at the late end. Setup and hold were
 repaired after global routing (217 hold buffers), but the detailed router
 grew to 11.1 GB in its second pass and was killed when the machine ran out
-of memory. `syn/blocks.mk` now packs it at 55%, which shortens both the
-clock tree and the router's grid, and it has not been laid out that way
-yet.
+of memory.
+
+Packed at 55% to shorten the router's grid, `psb_wcq` did worse. Its clock
+tree after clock tree synthesis spread from 561 to 1,219 ps at WC (406 to
+990 ps at BC), with both ends at RAM clock pins, and its flops got their
+clock several hundred picoseconds after the early edge of the unit clock.
+Hold repair in clock tree synthesis started at -665.8 ps and stopped at
+-406.7 ps, and after global routing detailed placement could not fit 177
+cells, most of them hold buffers, between the macros, so the run stopped
+in global routing.
+`syn/blocks.mk` sets it back to 40%, and its next run needs a machine with
+about 14 GB to spare for the detailed router.
+
+`psb_regs` routes clean at the default unit clock, but its own tree is
+deeper (116 to 145 ps at BC and 203 to 251 ps at WC, routed), and timed at
+those figures it misses BC hold by 4.3 ps from `i_rst_n` to `o_cmd_valid`.
+The block gates four of its outputs (`o_cmd_valid`, `o_pready`,
+`o_pool_win_valid` and `o_scan_win_valid`) with the reset port, so that
+none of them is asserted while the block is in reset. That makes a path
+from an input straight to an output, which must hold until the late unit
+clock plus 30 ps from an input that may change 30 ps after the ideal edge,
+and hold repair had bought only the 123 ps of the default figures. Laid
+out again against its routed figures, 116 and 251 ps, the block stopped in
+clock tree synthesis. Every output that comes from a flop then has to hold
+until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
+and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
+buffers. The block is therefore timed at the default figures again.
+
+`psb_rdma` stopped in clock tree synthesis. Before repair, 2,363
+endpoints missed hold by up to 223.4 ps, the worst of them at flops loaded
+from the inputs through little logic (each lane's `ring_limit_r` from
+`i_cfg`, `tag_pending_r` and the tag FIFO). Its clock tree, with 3,674
+register sinks and 20 RAM macros, puts those flops far behind the 60 ps
+early edge of the unit clock, and hold repair reached the flow's buffer
+limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left.
 
 `psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
 detailed router goes from 9,838 violations after the first pass to none,
@@ -409,7 +471,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done` and `psb_seq` pass. `psb_fq_die` failed WC setup by 53.2 ps on its combinational path from `i_count` to `o_fetch_valid`, and `psb_bchdec_chien` was stopped in detailed routing with a 13.0 ps WC setup miss on its combinational path from `i_res_index` to `o_res_mask`. The RTL no longer has either path. `psb_fq_die` has not been laid out since, and the second layout of `psb_bchdec_chien`, clean after global routing, lost its detailed router to the machine running out of memory. `psb_wcq` ran out of memory in detailed routing at 40%. The other blocks have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` and `psb_fq_die` route clean but miss BC hold by 4.4 and 1.2 ps at outputs that come straight from flops (`o_res_mask[30]` and `o_block[141]`), because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec`, `psb_fq_place` and `psb_fq` wait for the blocks they take as macros, and `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48 |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
