@@ -280,23 +280,23 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,644 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
-| `psb_bchenc` | M = 14, T = 16 | 9,495 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 39,239 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see below |
-| `psb_bchdec_bm` | M = 14, T = 16 | 22,432 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
+| `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see below |
+| `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,311 | 14,831 | 0 | 6,357 | 34% | +197.4 | +32.6 | +1,004.4 | -1.2 | +19.8 | 0 | 0 | failed BC hold by 1.2 ps at `o_block[141]`, see below |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 21,075 |  | 10, and the two blocks above | | | | | | | | | | not run, because `psb_fq_die` does not pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,677 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 36,957 |  | 15 | | | | | | | | | | not reached in the run time |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,888 |  | 26 | | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,854 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,562 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 34% | +197.4 | +32.6 | +1,004.4 | -1.2 | +19.8 | 0 | 0 | failed BC hold by 1.2 ps at `o_block[141]`, see below |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | not run, because `psb_fq_die` does not pass |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 |  | 15 | | | | | | | | | | not reached in the run time |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
-| `psb_pwrmon` | none | 8,884 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
-| `psb_seq` | ENTRIES = 8192 | 6,385 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
-| `psb_wcq` | ENTRIES = 8192 | 4,666 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see below |
+| `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
+| `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
+| `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see below |
 
 The decoder's parts are the syndromes (`psb_bchdec_syn`), the
 Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
@@ -309,11 +309,14 @@ parity network (`psb_bch_enc`, 4,288 cells) and the CRC.
 
 The `make synth` cell and macro counts (macros included in the cells) come
 from the hierarchical statistics of the `make synth` run in the measured
-results, which had 398,894 cells and 119 macros in all.
-That run flattens the decoder's own logic into `psb_top`, so it has no
-separate count for the rest of `psb_bchdec`. The layout counts come from the
-block's own flat synthesis in `make pnr`. The top level's own logic (4,170
-cells in the `make synth` run) and the assembled top are not laid out.
+results, which had 395,881 cells and 119 macros in all. The decoder blocks
+are those of decoder 0 and the encoder lane is lane 0. The two copies do not
+always map alike, for example the Berlekamp-Massey block of decoder 1 came
+out at 22,365 cells against 26,595. The run flattens the decoder's own logic
+into `psb_top`, so the rest of `psb_bchdec` shows only its chunk buffer (386
+cells). The layout counts come from the block's own flat synthesis in `make
+pnr`. The top level's own logic (4,149 cells in the `make synth` run) and
+the assembled top are not laid out.
 
 Slacks are in picoseconds, from the block's own `make pnr UNIT=<block>` run
 and its check, with clocks propagated and parasitics from the routed
