@@ -11,6 +11,7 @@
 #                      macros, from their abstracts
 # PNR_LATENCY_<module> early and late source latency of the unit clock (ps),
 #                      default 60 123
+# PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -31,6 +32,9 @@ PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 # 286 ps at WC in its routed layout at 35%, and at the top the flops across
 # its ports sit behind a tree balanced to it.
 PNR_LATENCY_psb_bchdec_chien = 143 286
+# The routed design lost 24.4 ps of hold slack against the estimate at
+# o_res_mask[30], a flop-driven output, so repair aims higher here.
+PNR_HOLD_MARGIN_psb_bchdec_chien = 40
 # At 43% and the platform's density of 0.60 the placer saw 10% of its
 # routing tiles over capacity and the detailed router still had 7,000
 # violations after 50 minutes, so the cells are spread further (3% of the
@@ -58,6 +62,9 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30
+# The routed design lost 21.2 ps of hold slack against the estimate at
+# o_block[141], a flop-driven output, so repair aims higher here.
+PNR_HOLD_MARGIN_psb_fq_die = 40
 # The RAM macros of psb_wcq are 99% of its cell area. At 55% its clock tree
 # spread to 561 to 1,219 ps at WC and the hold buffers after global routing
 # could not be placed between the macros, while at 40% it was clean after

@@ -62,10 +62,11 @@ BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block
 export ADDITIONAL_LIBS += $(WC_BLOCK_LIBS)
 endif
 
-# Hold is repaired to 20 ps above zero. The repair after global routing
-# works from estimated wire loads, and the routed psb_bchdec_syn and
-# psb_bchenc lost up to 16 ps of hold slack at their outputs against it.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 20 ps above zero, or a block's own margin. The repair
+# after global routing works from estimated wire loads, and the routed
+# psb_bchdec_syn and psb_bchenc lost up to 16 ps of hold slack at their
+# outputs against it.
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
 
 # slow and fast corners
 export CORNER        = WC

@@ -375,7 +375,8 @@ zero on estimated parasitics, and the routed wires took more than that
 margin back on this output. Timed at the routed tree's own insertion delays
 (143 to 181 ps at BC and 232 to 286 ps at WC), every slack is positive, the
 worst being +30.9 ps of BC hold. `syn/blocks.mk` now holds the routed
-figures, 143 and 286 ps, for the next run, which has not been made.
+figures, 143 and 286 ps, and a hold margin of 40 ps for the next run,
+which has not been made.
 Re-timed on the same routed design with those two figures, every slack is
 positive, but BC hold at `o_res_mask[30]` is only +1.6 ps.
 
@@ -409,7 +410,9 @@ on it.
 so both blocks show that 20 ps of hold margin does not always cover the
 difference between the estimated and the routed parasitics. Timed at its
 own routed tree (81 to 102 ps at BC), `psb_fq_die` passes every check, the
-worst being +19.8 ps of BC hold.
+worst being +19.8 ps of BC hold. Both blocks now have a hold margin of
+40 ps of their own in `syn/blocks.mk` (`PNR_HOLD_MARGIN_<module>`), which no
+run has used yet.
 
 `psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
 ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
