@@ -187,7 +187,7 @@ Results
 
 The last full run was the ``make mutants`` stage of a clean-clone
 ``.ci/run`` on the RTL of this commit, with six jobs on a shared host. It
-took 469 s and 2,301 CPU seconds, the two top-level copies included. All 26
+took 393 s and 1,450 CPU seconds, the two top-level copies included. All 26
 rows that run were killed, m03 and m34 are equivalent and m28 and m33 are
 waived. Row m09 left the table before that run, when its line went with the
 pass 2 read rework, and m34 was drawn in its place.
