@@ -1089,15 +1089,16 @@ cycles, the last two terms being the verdict of the last page and the end of
 the pass. The 10 covers the freed slot, the end of the walk and the
 ``RESUME_DONE`` pulse, which comes in the cycle after the scan ends. A status
 still due when the walk ends is charged in the S of its read, because the
-pulse comes three cycles after fq takes the last status. The first trailer read is commanded at least four cycles
-after pass 2 starts (the scan list read, the request, fq's holding register
-and the command slot), and those cycles are not counted. After a fall-back
-each pass 2 is bounded on its own, with its own reads. The pass of G then
-ends at the command of the first seal copy of G - 1, and its end term is
-V + 10 + C because that copy is requested in the cycle after the pass ends.
-The seal check of G - 1 is not counted. The bound holds for a channel that
-takes every command when offered, offers each status as soon as its read
-time allows and keeps its read beats coming as fast as they are taken.
+pulse comes three cycles after fq takes the last status. The first trailer
+read is commanded at least four cycles after pass 2 starts (the scan list
+read, the request, fq's holding register and the command slot), and those
+cycles are not counted. After a fall-back each pass 2 is bounded on its own,
+with its own reads. The pass of G then ends at the command of the first seal
+copy of G - 1, and its end term is V + 10 + C because that copy is requested
+in the cycle after the pass ends. The seal check of G - 1 is not counted. The
+bound holds for a channel that takes every command when offered, offers each
+status as soon as its read time allows and keeps its read beats coming as fast
+as they are taken.
 
 For example, take a scan list of one block with ``PAGES_PER_BLOCK`` = 16
 whose last page is the seal. Pass 2 takes 16 trailer reads and 15 full
