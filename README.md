@@ -191,7 +191,7 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 178 s run on the RTL of this README) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 123 s run on the RTL of this README, with the `make test` build of the six-core clean-clone CI run) |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 395,881 cells, 119 of them macros, 150,793 µm² of which 94,458 µm² in macros, 18 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +358.2 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[10]`, which is also the worst input path | `make synth` (outside CI) |
