@@ -258,7 +258,8 @@ early one. Hold repair aims 20 ps above zero, because the routed parasitics
 cost `psb_bchdec_syn` and `psb_bchenc` up to 16 ps of hold slack against
 the estimate that the repair after global routing works from. That margin
 is not always enough, because `psb_fq_die` and `psb_bchdec_chien` lost
-about 21 and 24 ps at one output each (see below).
+about 21 and 24 ps at one output each (see below), so those two aim 40 ps
+above zero (`PNR_HOLD_MARGIN_<module>` in `syn/blocks.mk`).
 
 After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
 and hold slack at each corner, the count of unrouted signal nets, the core
@@ -286,8 +287,8 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 34% | +197.4 | +32.6 | +1,004.4 | -1.2 | +19.8 | 0 | 0 | failed BC hold by 1.2 ps at `o_block[141]`, see below |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | not run, because `psb_fq_die` does not pass |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +209.4 | +63.7 | +1,023.5 | +13.5 | +33.1 | 0 | 0 | pass |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
@@ -411,8 +412,12 @@ so both blocks show that 20 ps of hold margin does not always cover the
 difference between the estimated and the routed parasitics. Timed at its
 own routed tree (81 to 102 ps at BC), `psb_fq_die` passes every check, the
 worst being +19.8 ps of BC hold. Both blocks now have a hold margin of
-40 ps of their own in `syn/blocks.mk` (`PNR_HOLD_MARGIN_<module>`), which no
-run has used yet.
+40 ps of their own in `syn/blocks.mk` (`PNR_HOLD_MARGIN_<module>`).
+
+With that margin `psb_fq_die` passes, on the same RTL and settings
+otherwise. The run took 23 minutes at a peak of 6.9 GB, and the worst slack
+is +13.5 ps of BC hold (+33.1 ps at its own clock latency). The Chien block
+has not been laid out with it yet.
 
 `psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
 ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
@@ -477,7 +482,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` and `psb_fq_die` route clean but miss BC hold by 4.4 and 1.2 ps at outputs that come straight from flops (`o_res_mask[30]` and `o_block[141]`), because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics. `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec`, `psb_fq_place` and `psb_fq` wait for the blocks they take as macros, and `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_fq_die`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics (`psb_fq_die` missed the same way by 1.2 ps and passes with a margin of 40 ps, which the Chien block has not been run with). `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec` and `psb_fq` wait for the blocks they take as macros, and `psb_fq_place`, `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48 |
 | Review cases 55 to 58 and 60 only partly tested | these state rules of resume's pass 2 that a review of its bound found unclear: each pass 2 of a fall-back bounded on its own, a verdict that does not wait for its read's status, the cycles in which a page read counts as open, the read time R when channels differ, and a trailer read on another die of the walk's channel waiting behind a page. The text is fixed, but no test checks a fall-back pass, a slow status or the other-die case against it (`doc/design_review.rst`) |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
