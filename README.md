@@ -214,7 +214,11 @@ have not been repeated since. The six-core run took fewer CPU seconds than
 the earlier ones, so the two-core time should stay under an hour, but it was
 not measured.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
-synthesis run on the RTL of this README.
+synthesis run on the RTL of this README before the assertions and cover
+properties of review case 43 were added to `psb_fq_read`, `psb_resume`,
+`psb_resume_scan` and `psb_resume_fetch`. Those sit under `ifndef
+SYNTHESIS`, so the synthesized logic is the same, but the run was not
+repeated on the files as they are.
 The `make synth` slacks come from an ideal clock and no wire load, and leave
 out the paths from `i_rst_n`, whose net has no buffer tree before placement.
 The fakeram timing models have one corner, which the slow corner uses as it
