@@ -10,7 +10,9 @@
 # PNR_MACROS_<module>  blocks laid out before this one and placed in it as
 #                      macros, from their abstracts
 # PNR_LATENCY_<module> early and late source latency of the unit clock (ps),
-#                      default 60 123
+#                      the earliest BC and latest WC insertion delay of the
+#                      block's own clock tree in an earlier run, default
+#                      60 123 (psb_bchdec_syn)
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
@@ -58,6 +60,11 @@ PNR_PARAMS_psb_regs   = CHANNELS 16 DIES 4 ENTRIES 8192 LANES 2 DECODERS 2
 PNR_PARAMS_psb_rdma   = LANES 2 AXI_DATA_W 256 ENTRIES 8192
 PNR_PARAMS_psb_seq    = ENTRIES 8192
 PNR_PARAMS_psb_wcq    = ENTRIES 8192
+
+# The first layout of psb_rdma, timed against 60 and 123 ps, stopped in
+# clock tree synthesis with its tree at 157 to 252 ps at BC and 226 to
+# 348 ps at WC, and its input flops missed hold against the early edge.
+PNR_LATENCY_psb_rdma = 157 348
 
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.

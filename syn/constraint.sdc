@@ -85,25 +85,26 @@ if {[current_design] eq "psb_top_large"} {
     }
   }
 
-  # The reset comes through the same tree as at the top, so it keeps the
-  # top's budget.
-  set_input_delay -max [expr {0.30 * $clk_period}] -clock core_clock $reset_in
-  set_input_delay -min 30 -clock core_clock $reset_in
-
   # At the top, the flop on the other side of a unit port sits behind the
   # same balanced clock tree as our own flops, so the ports are timed against
   # a virtual clock that arrives one clock tree late. Its early and late
   # source latencies are the insertion delays of a routed block at the fast
   # and slow corners, so that neither corner is timed against a clock
   # earlier or later than it can see. They come from PNR_LATENCY, which is
-  # the 60 and 123 ps of psb_bchdec_syn unless syn/blocks.mk gives the block
-  # figures of its own.
+  # the 60 and 123 ps of psb_bchdec_syn until a first run of the block has
+  # measured its own tree and syn/blocks.mk gives those figures.
   lassign $::env(PNR_LATENCY) unit_early unit_late
   create_clock -name unit_clock -period $clk_period
   # Network latency on a virtual clock is dropped once the flow propagates
   # the clocks after CTS, so this is given as source latency.
   set_clock_latency -source -early $unit_early [get_clocks unit_clock]
   set_clock_latency -source -late $unit_late [get_clocks unit_clock]
+
+  # The reset synchronizer of the SoC is a flop behind the same balanced
+  # tree, so the reset launches on the unit clock and then crosses the
+  # SoC's reset tree with the top's budget.
+  set_input_delay -max [expr {0.30 * $clk_period}] -clock unit_clock $reset_in
+  set_input_delay -min 30 -clock unit_clock $reset_in
 
   # A unit's inputs come from another unit of the subsystem and its outputs
   # go to one. We give each end of such a path 40% of the cycle, which
