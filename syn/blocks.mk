@@ -12,7 +12,8 @@
 # PNR_LATENCY_<module> early and late source latency of the unit clock (ps),
 #                      the earliest BC and latest WC insertion delay of the
 #                      block's own clock tree in an earlier run, default
-#                      60 123 (psb_bchdec_syn)
+#                      60 123 (psb_bchdec_syn), and optionally the latest BC
+#                      figure as the outputs' late capture edge
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
@@ -64,7 +65,7 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # The first layout of psb_rdma, timed against 60 and 123 ps, stopped in
 # clock tree synthesis with its tree at 157 to 252 ps at BC and 226 to
 # 348 ps at WC, and its input flops missed hold against the early edge.
-PNR_LATENCY_psb_rdma = 157 348
+PNR_LATENCY_psb_rdma = 157 348 252
 
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.

@@ -88,17 +88,31 @@ if {[current_design] eq "psb_top_large"} {
   # At the top, the flop on the other side of a unit port sits behind the
   # same balanced clock tree as our own flops, so the ports are timed against
   # a virtual clock that arrives one clock tree late. Its early and late
-  # source latencies are the insertion delays of a routed block at the fast
-  # and slow corners, so that neither corner is timed against a clock
-  # earlier or later than it can see. They come from PNR_LATENCY, which is
-  # the 60 and 123 ps of psb_bchdec_syn until a first run of the block has
-  # measured its own tree and syn/blocks.mk gives those figures.
-  lassign $::env(PNR_LATENCY) unit_early unit_late
+  # source latencies are the earliest insertion delay at the fast corner and
+  # the latest at the slow corner, so that neither corner is timed against a
+  # clock earlier or later than it can see. They come from PNR_LATENCY,
+  # which is the 60 and 123 ps of psb_bchdec_syn until a first run of the
+  # block has measured its own tree and syn/blocks.mk gives those figures.
+  lassign $::env(PNR_LATENCY) unit_early unit_late capture_late
   create_clock -name unit_clock -period $clk_period
   # Network latency on a virtual clock is dropped once the flow propagates
   # the clocks after CTS, so this is given as source latency.
   set_clock_latency -source -early $unit_early [get_clocks unit_clock]
   set_clock_latency -source -late $unit_late [get_clocks unit_clock]
+
+  # The outputs are captured on a copy of the unit clock whose late latency
+  # can be the latest insertion delay at the fast corner (a third figure in
+  # PNR_LATENCY). Output hold matters at the fast corner, and a deep tree's
+  # slow corner figure there would ask every flop-driven output to hold
+  # about 100 ps longer than any flop at the top captures it, which costs a
+  # chain of hold buffers on every output bit. syn/pnr_report.tcl still
+  # times each corner at its own figures, so slow corner hold is checked.
+  if {$capture_late eq ""} {
+    set capture_late $unit_late
+  }
+  create_clock -name unit_capture_clock -period $clk_period
+  set_clock_latency -source -early $unit_early [get_clocks unit_capture_clock]
+  set_clock_latency -source -late $capture_late [get_clocks unit_capture_clock]
 
   # The reset synchronizer of the SoC is a flop behind the same balanced
   # tree, so the reset launches on the unit clock and then crosses the
@@ -113,8 +127,8 @@ if {[current_design] eq "psb_top_large"} {
   # the inputs and the receiving flop's hold and skew (30 ps) at the outputs.
   set_input_delay -max [expr {0.40 * $clk_period}] -clock unit_clock $unit_in
   set_input_delay -min 30 -clock unit_clock $unit_in
-  set_output_delay -max [expr {0.40 * $clk_period}] -clock unit_clock [all_outputs]
-  set_output_delay -min -30 -clock unit_clock [all_outputs]
+  set_output_delay -max [expr {0.40 * $clk_period}] -clock unit_capture_clock [all_outputs]
+  set_output_delay -min -30 -clock unit_capture_clock [all_outputs]
 
   # The power-good lines of psb_pwrmon go straight into its synchronizer, as
   # explained above for the top.

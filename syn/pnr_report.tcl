@@ -63,8 +63,9 @@ if {[llength [get_clocks -quiet unit_clock]] > 0} {
       puts $rpt "$corner clock latency unreadable"
       continue
     }
-    set_clock_latency -source -early $early [get_clocks unit_clock]
-    set_clock_latency -source -late $late [get_clocks unit_clock]
+    set unit_clocks [get_clocks -quiet {unit_clock unit_capture_clock}]
+    set_clock_latency -source -early $early $unit_clocks
+    set_clock_latency -source -late $late $unit_clocks
     foreach {check delay} {setup max hold min} {
       set ends [find_timing_paths -path_delay $delay -scenes $scene \
         -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
