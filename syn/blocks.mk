@@ -67,6 +67,10 @@ PNR_PARAMS_psb_wcq    = ENTRIES 8192
 # 348 ps at WC, and its input flops missed hold against the early edge.
 PNR_LATENCY_psb_rdma = 157 348 252
 
+# The first layout of psb_regs, timed against 60 and 123 ps, routed with its
+# tree at 116 to 145 ps at BC and 203 to 251 ps at WC.
+PNR_LATENCY_psb_regs = 116 251 145
+
 # At 40% the die edge of psb_fq_die has fewer pin positions than its 2,976
 # ports need.
 PNR_UTIL_psb_fq_die = 30
