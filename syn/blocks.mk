@@ -34,7 +34,7 @@ PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 # The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
 # 286 ps at WC in its routed layout at 35%, and at the top the flops across
 # its ports sit behind a tree balanced to it.
-PNR_LATENCY_psb_bchdec_chien = 143 286
+PNR_LATENCY_psb_bchdec_chien = 143 286 181
 # The routed design lost 24.4 ps of hold slack against the estimate at
 # o_res_mask[30], a flop-driven output, so repair aims higher here.
 PNR_HOLD_MARGIN_psb_bchdec_chien = 40
