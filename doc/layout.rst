@@ -1,0 +1,497 @@
+Layout
+======
+
+We lay out the large build on ASAP7 with the stock OpenROAD flow, one block
+at a time. A block is a unit of the subsystem or a large submodule of one.
+Its ports face other units rather than the pins of the chip, so most of the
+method is about how those ports are timed. A block
+passes when every net is routed, the detailed router leaves no DRC violation,
+and no setup or hold slack is negative at the slow (WC) or the fast (BC)
+corner at 320 MHz. The results are the layout table in ``README.md``.
+
+Running a layout
+----------------
+
+``make pnr`` takes every block of ``syn/blocks.mk`` through the flow, in the
+order listed there, up to the routed design and its abstract, and then checks
+all of them. A block that does not finish does not stop the ones after it.
+``make pnr UNIT=psb_fq_die`` lays out one block, and ``make pnr-check`` runs
+the check alone on what the work folder holds. The flow works in
+``$(BUILD)/pnr`` on ``PNR_CORES`` cores (4 unless set).
+
+Every block reads ``syn/config.mk`` and ``syn/constraint.sdc``, the same
+files as ``make synth``. The block is synthesized alone and flat at its
+large-build parameters (the flow's ``VERILOG_TOP_PARAMS``), with
+``PSB_FAKERAM`` defined, so the RAM wrappers keep the fakeram and
+fakeregfile macros of ``make synth``. The row of a block in ``syn/blocks.mk``
+can change the following settings, each named with the module as suffix
+(``PNR_UTIL_psb_fq_die``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Setting
+     - Default
+   * - ``PNR_PARAMS_<module>``
+     - parameters at the large build, as a Tcl list of names and values
+     - none, where the defaults of the module are the large build's
+   * - ``PNR_UTIL_<module>``
+     - core utilization (%)
+     - 40
+   * - ``PNR_DENSITY_<module>``
+     - global placement density
+     - the platform's, 0.60
+   * - ``PNR_DIE_<module>``, ``PNR_CORE_<module>``
+     - die and core area (x1 y1 x2 y2, µm) in place of the utilization
+     - none
+   * - ``PNR_MACROS_<module>``
+     - blocks laid out earlier and placed in this one as macros
+     - none
+   * - ``PNR_LATENCY_<module>``
+     - early and late source latency of the unit clock (ps)
+     - 60 123
+   * - ``PNR_HOLD_MARGIN_<module>``
+     - hold slack that repair aims for (ps)
+     - 20
+
+Partition
+---------
+
+One layout run holds about 60,000 ASAP7 cells in 24 GB of memory. A unit
+past about 50,000 cells is therefore laid out as its large submodules first
+and then as the rest of the unit, which takes those submodules as macros.
+Each macro comes from the abstract that its own run wrote into the work
+folder (LEF, GDS and a timing library for each corner). Every block keeps its
+large-build sizes. The two decoders are identical, and so are the two encoder
+lanes, so one of each is laid out.
+
+The decoder is laid out as four blocks: the syndromes (``psb_bchdec_syn``),
+the Berlekamp-Massey block (``psb_bchdec_bm``), the Chien search with its 32
+lanes (``psb_bchdec_chien``), and ``psb_bchdec`` itself, which holds the
+chunk buffer, the output FIFO and the control and takes the other three as
+macros. The placement of the flash queue is split into its completion
+tracking (``psb_fq_done``), its die state (``psb_fq_die``) and the rest of
+placement (``psb_fq_place``, which takes the first two as macros).
+``psb_fq`` holds the pool, routing and reads around ``psb_fq_place``. One
+encoder lane (``psb_bchenc``) contains its parity network (``psb_bch_enc``,
+4,288 cells) and the CRC. The other units are laid out whole, and
+``syn/blocks.mk`` lists each block after the blocks it contains.
+
+Constraints of a unit block
+---------------------------
+
+As at the top, every input is driven by a ``BUFx2_ASAP7_75t_R`` and every
+output drives 4 fF. The port groups of the top do not apply to a block, so
+the SDC sorts the ports of a block as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Clock
+     - Maximum delay
+     - Minimum delay
+   * - every input except ``i_clk``, ``i_rst_n`` and ``i_pwr_good*``
+     - ``unit_clock``
+     - 40% of the cycle (1,250 ps)
+     - 30 ps
+   * - every output
+     - ``unit_clock``
+     - 40% of the cycle (1,250 ps)
+     - -30 ps
+   * - ``i_rst_n``
+     - ``unit_clock``
+     - 30% of the cycle (937.5 ps)
+     - 30 ps
+   * - ``i_pwr_good*`` (``psb_pwrmon``)
+     - ``core_clock``, false path
+     - 0
+     - 0
+
+Each end of a path between two units gets 40% of the cycle, which leaves a
+fifth of the cycle for the wire between the blocks, as at the flash and host
+ports of the top. The 30 ps at the inputs is a fast flop's clock-to-output,
+and the -30 ps at the outputs stands for the hold time of the receiving flop
+and the skew between the blocks. The reset keeps the budget that the top
+gives the SoC's reset tree. The power-good lines go straight into the
+synchronizer of ``psb_pwrmon``, where a route delay only moves the first
+sample by a cycle, so they are not timed.
+
+The unit clock
+--------------
+
+At the top, the flop on the other side of a unit port sits behind the same
+balanced clock tree as the flops of the block. A port timed against the ideal
+edge of ``core_clock`` would launch or capture a whole clock tree early. The
+SDC therefore times the unit ports against a virtual clock, ``unit_clock``,
+with the period of ``core_clock`` and a source latency that stands for that
+tree. The early latency is an insertion delay at the fast corner and the late
+one an insertion delay at the slow corner, so neither corner is timed against
+a clock earlier or later than it can see. The latency is given as source
+latency because the flow drops network latency on a virtual clock once it
+propagates the clocks after clock tree synthesis.
+
+The default figures are 60 and 123 ps, the insertion delays of the routed
+``psb_bchdec_syn`` at the fast and slow corners. For example, an input that
+loads a flop directly is launched at least 60 + 30 ps after the edge, and an
+output must hold until 123 + 30 ps after it.
+
+A block whose tree is much deeper than that passes input setup and output
+hold optimistically against the defaults, and it pays for the early edge in
+hold buffers on every flop loaded from an input. Each block is therefore
+timed at its own tree, in two places. After every run, the report re-times
+the routed block at the insertion delays of its tree at each corner (see
+`Report and check`_). For the run itself, and so for the repair,
+``PNR_LATENCY_<module>`` in ``syn/blocks.mk`` gives the earliest BC and the
+latest WC insertion delay measured in an earlier run of the block, and the
+comment above it names that run. A block without figures uses 60 and 123 ps
+until its first run has measured its tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Early (ps)
+     - Late (ps)
+     - Measured in
+   * - ``psb_bchdec_chien``
+     - 143
+     - 286
+     - its third layout, routed (143 to 181 ps at BC, 232 to 286 ps at WC)
+   * - ``psb_rdma``
+     - 157
+     - 348
+     - its first layout, after clock tree synthesis (157 to 252 ps at BC,
+       226 to 348 ps at WC)
+   * - every other block
+     - 60
+     - 123
+     - the routed ``psb_bchdec_syn``
+
+``psb_regs`` is the exception. Its tree has been measured (116 to 145 ps at
+BC and 203 to 251 ps at WC), but a run at those figures stopped in clock tree
+synthesis, so it stays at the defaults (see its section below).
+
+Note that a path from an input straight to an output loses the spread
+between the two figures, at setup and at hold, because it is launched on one
+figure and captured on the other. A late figure also sets how long every
+flop-driven output must hold at the fast corner, which is the late figure
+plus 30 ps. Where the flops of the block launch well before that, every such
+output needs hold buffers.
+
+The reset
+~~~~~~~~~
+
+The reset of a block is timed on the unit clock as well, with 30% of the
+cycle and at least 30 ps. The SoC's reset synchronizer is a flop behind the
+same balanced tree, so the reset launches one tree late and then crosses the
+SoC's reset tree.
+
+The reset used to be timed against the ideal edge of ``core_clock``, and
+that is what made ``psb_regs`` miss BC hold by 4.3 ps from ``i_rst_n`` to
+``o_cmd_valid`` at its own latency. A path from the reset through one gate to
+an output then had to hold until the late figure plus 30 ps, from an input
+that could change 30 ps after the ideal edge. On the unit clock it loses only
+the spread between the figures, like any other path from an input to an
+output. At the fast corner of the routed ``psb_regs`` (116 to 145 ps), that
+path needs at least 29 ps of delay where it needed 145 ps.
+
+Hold margin
+-----------
+
+Hold repair aims 20 ps above zero (the flow's ``HOLD_SLACK_MARGIN``). Its
+last pass, after global routing, works from estimated parasitics, and the
+routed ``psb_bchdec_syn`` and ``psb_bchenc`` lost up to 16 ps of hold slack
+at their outputs against that estimate. That margin is not always enough.
+``psb_fq_die`` lost at least 21.2 ps at ``o_block[141]`` and
+``psb_bchdec_chien`` 24.4 ps at ``o_res_mask[30]``, each at one flop-driven
+output, so those two blocks aim 40 ps above zero
+(``PNR_HOLD_MARGIN_<module>``).
+
+Report and check
+----------------
+
+After the final report of the flow, ``syn/pnr_report.tcl`` writes
+``6_pnr_signoff.rpt`` among the reports of the block. It holds the worst
+setup and hold slack at each corner, the count of unrouted signal nets (nets
+of two or more pins with no wire), the core area and the macro count. It then
+times each corner once more with the unit clock at the insertion delay range
+of the block's tree at that corner, which is what a balanced tree at the top
+gives, and writes those four slacks as well. The worst of them is the "Own
+latency" column of the table. The re-timing moves the whole unit clock, so
+with the current SDC it moves the reset too.
+
+``syn/pnr_check.py`` reads that report, the cell count of the block's
+synthesis, the utilization from the final report, the last violation count of
+the detailed router, and the run time and peak memory in the stage logs. It
+prints one row per block and a last line with ``pnr: PASS`` or ``pnr: FAIL``
+and the number of failing blocks, and it exits non-zero when any block fails.
+A block fails on any of these:
+
+* a missing report or log, or a figure missing from one,
+* a line of the sign-off report that the check cannot read,
+* a sign-off report older than a stage log before it, which means a stage was
+  rerun after the report,
+* an unrouted net or a router DRC violation,
+* negative setup or hold slack at either corner, in either timing.
+
+``make pnr`` fails until every block passes.
+
+Figures in the table
+--------------------
+
+Slacks are in picoseconds, from the ``make pnr UNIT=<block>`` run of the
+block and its check, with clocks propagated and parasitics from the routed
+design. A block without figures has not finished a run. The layout cell
+count comes from the block's flat synthesis in ``make pnr``.
+
+The ``make synth`` cell and macro counts (macros included in the cells) come
+from the hierarchical statistics of the ``make synth`` run in the measured
+results, which had 395,881 cells and 119 macros in all. The decoder blocks
+are those of decoder 0 and the encoder lane is lane 0. The two copies do not
+always map alike, for example the Berlekamp-Massey block of decoder 1 came out
+at 22,365 cells against 26,595. That run flattens the logic of the decoder
+itself into ``psb_top``, so the rest of ``psb_bchdec`` shows only its chunk
+buffer (386 cells). The logic of the top level (4,149 cells in the ``make
+synth`` run) and the assembled top are not laid out.
+
+Every block that passes in the table was laid out before the current SDC, at
+60 and 123 ps with the reset timed against the ideal edge of ``core_clock``
+(``psb_fq_die`` already with its hold margin of 40 ps). Its "Own latency"
+figure is the re-timing at its own tree that ``syn/pnr_report.tcl`` does
+after the run, with the reset still on the ideal edge. ``syn/blocks.mk``
+gives none of these blocks figures of its own, so a new run would still use
+60 and 123 ps, now with the reset on the unit clock. None of them has been
+run that way.
+
+Block by block
+--------------
+
+``psb_fence``, ``psb_pwrmon`` and ``psb_seq`` pass, and the table holds all
+that was recorded about them. ``psb_bchdec`` waits for ``psb_bchdec_chien``
+and ``psb_fq`` for ``psb_fq_place``, because each takes the block it waits
+for as a macro.
+``psb_resume`` and ``psb_ckpt`` have not been laid out, because the runs of
+``make pnr`` so far ended before they were reached.
+
+psb_bchdec_syn
+~~~~~~~~~~~~~~
+
+Its routed tree gives the default figures of the unit clock, 60 ps at BC and
+123 ps at WC. Hold repair takes 1,020 buffers in clock tree synthesis and 11
+after global routing, most of them on the syndrome outputs. Those come
+straight from flops and must hold until the late unit clock.
+
+psb_bchenc
+~~~~~~~~~~
+
+Hold repair is where the unit ports cost most. The encoder lane captures the
+page header (``i_job_hdr``) straight into ``hdr_r``.
+Timed against the ideal clock edge, its 663 flops missed hold by up to
+106.9 ps once the clock tree was in, which took hold repair past the flow's
+buffer limit (RSZ-0060). With the unit clock it takes 1,224 hold buffers in
+clock tree synthesis and 51 after global routing, most of them on ``hdr_r``
+at the slow corner.
+
+psb_bchdec_chien
+~~~~~~~~~~~~~~~~
+
+The Chien search has a much deeper clock tree than the default figures. We
+lay it out at 35% utilization and a placement density of 0.45. At 43% and
+the platform's density of 0.60 the placer left about 10% of its routing
+tiles over capacity by its own estimate, and at the current settings 3%. It is timed at 143 and 286 ps with
+a hold margin of 40 ps, and that run has not been made yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Readout
+     - Utilization
+     - Density
+     - Unit clock (ps)
+     - Outcome
+   * - first
+     - index and entry in one cycle
+     - 43%
+     - 0.60
+     - 60 and 123
+     - detailed router stopped after 50 minutes
+   * - second
+     - registered
+     - 35%
+     - 0.45
+     - 141 and 265
+     - killed in the detailed router at 13.6 GB
+   * - third
+     - registered
+     - 35%
+     - 0.45
+     - 152 and 292
+     - routed, BC hold -4.4 ps at ``o_res_mask[30]``
+
+In the first layout the tree came out at 141 to 174 ps at BC and 225 to
+265 ps at WC after global routing. Timed against 60 and 123 ps, the
+``i_lam`` inputs took 2,069 hold buffers in clock tree synthesis. Global
+routing ended without overflow, but the detailed router went from 10,800
+violations after its first pass to about 7,000 in its second after 50
+minutes at 14.0 GB, where the run was stopped. Its one setup miss after
+global routing (-13.0 ps at WC on ``o_res_mask[40]``) ran from
+``i_res_index``. Re-timed on that global route with 141 and 265 ps, the same
+path missed WC setup by 74.0 ps and BC hold by 34.9 ps.
+
+That path has since been cut in the RTL. The readout used to pass its list
+index in the same cycle that it read the entry, so the 32-to-1 entry mux ran
+from ``i_res_index`` straight to ``o_res_beat`` and ``o_res_mask``. The
+readout now passes the index it will hold in the next cycle
+(``i_res_next_index``), and the block loads that entry, from the bank it will
+read after a pop, into a register that feeds both outputs. The ports of the
+decoder see the same values in the same cycles as before.
+
+The second layout, on that RTL, was timed against 141 and 265 ps. Clock tree
+synthesis took 960 hold buffers and global routing 311 more, and after global
+routing every setup and hold slack was positive (WC setup +866.4 ps, BC hold
++19.8 ps at ``o_res_mask[31]``). On the larger die the tree came out at 152
+to 193 ps at BC and 240 to 292 ps at WC after global routing. The detailed
+router stood at 5,354 violations 90% of the way through its first pass when
+the machine ran out of memory, and the kernel killed it at 13.6 GB.
+
+The third layout, on the same RTL and settings, was timed against 152 and
+292 ps. Its detailed router went from 8,454 violations after the first pass
+to none in 64 minutes, and the whole run took 85 minutes at a peak of
+14.5 GB. Every setup and hold slack is positive except BC hold, which misses
+by 4.4 ps at ``o_res_mask[30]``. That output comes straight from a flop
+through eight hold buffers and the output buffer, and at the fast corner it
+must hold until 322 ps, the late unit clock plus 30 ps. The repair (1,068
+hold buffers in clock tree synthesis and 297 after global routing) left every
+endpoint at least 20.0 ps above zero on estimated parasitics, and the routed
+wires took more than that margin back on this output.
+
+Timed at the insertion delays of the routed tree (143 to 181 ps at BC and
+232 to 286 ps at WC), every slack of the third layout is positive, the worst
+being +30.9 ps of BC hold. Re-timed on the same routed design with the two
+figures that ``syn/blocks.mk`` now holds, 143 and 286 ps, every slack is
+positive, but BC hold at ``o_res_mask[30]`` is only +1.6 ps.
+
+psb_bchdec_bm
+~~~~~~~~~~~~~
+
+The Berlekamp-Massey block passes at the default unit clock, although its
+tree is deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The
+60 ps early edge cost it 1,645 hold buffers in clock tree synthesis, most of
+them on its input queue (``queue_r``). Its detailed router needs 98 minutes,
+from 7,430 violations after the first pass to none, and the whole run takes
+121 minutes at a peak of 10.1 GB.
+
+psb_fq_done
+~~~~~~~~~~~
+
+The completion tracking passes. It takes 1,051 hold buffers in clock tree
+synthesis, its detailed router goes from 9,838 violations after the first
+pass to none, and the whole run takes 81 minutes at a peak of 7.2 GB.
+
+psb_fq_die
+~~~~~~~~~~
+
+The die state passes with a hold margin of 40 ps. It is laid out at 30%
+utilization, because at 40% its 2,976 ports need more edge positions than the
+die has (the flow asked for a perimeter of 285.7 µm against 281.6 µm).
+
+The first layout routed clean, but in that RTL ``o_fetch_valid`` was a
+compare of ``position_r`` against the pool count that ``i_count`` supplies
+for the slot being refilled, with no flop between the port and the output.
+Laid out alone, that path got the rest of the cycle after both 40% budgets,
+and it missed WC setup by 53.2 ps (29.6 ps at the block's own clock latency).
+The RTL now registers that compare when the refill picks the die, so
+``o_fetch_valid`` comes from flops. A ``POOL_COUNT`` write in the cycle
+before the look holds the look for one cycle (``i_count_write``, one more
+port).
+
+The second layout, on that RTL, routed clean at a peak of 6.5 GB and met
+setup at both corners (+197.4 ps at WC), but it missed BC hold by 1.2 ps at
+``o_block[141]``. That output comes straight from a flop through its output
+buffer. The repair after global routing left every endpoint at least 20.0 ps
+above zero on estimated parasitics and added no buffer to this one, and the
+routed design lost 21.2 ps or more on it. Timed at its routed tree (81 to
+102 ps at BC), the block passed every check, the worst being +19.8 ps of BC
+hold.
+
+With the 40 ps margin and the same RTL and settings otherwise, the third
+layout passes. The run took 23 minutes at a peak of 6.9 GB, and the worst
+slack is +13.5 ps of BC hold (+33.1 ps at its own clock latency).
+
+psb_fq_place
+~~~~~~~~~~~~
+
+The rest of placement has not finished a layout run. Laid out alone, its
+dispatch ran from ``i_chan_ok`` to ``o_prog_valid`` and ``o_route_valid``
+with no flop in between, because ``psb_fq`` builds ``i_chan_ok`` from the
+command slots and route locks that ``o_prog_valid`` then takes. Placement now
+picks the die and makes its last check from a copy of ``i_chan_ok``
+registered one cycle earlier, so both outputs come from flops.
+
+A channel turns unusable only by taking a program or a read, and placement
+sends one program and then settles for a cycle. The copy can therefore only
+be stale if a read takes the channel in the cycle before a program, and
+``psb_fq`` holds read commands back in that cycle (``o_prog_next``). A dump
+and the resume reads run in different modes, so at the top level the hold
+never delays a read.
+
+psb_regs
+~~~~~~~~
+
+The register block routes clean at the default unit clock, but its tree is
+deeper (116 to 145 ps at BC and 203 to 251 ps at WC, routed), and timed at
+those figures it misses BC hold by 4.3 ps from ``i_rst_n`` to
+``o_cmd_valid``. The block gates four of its outputs (``o_cmd_valid``,
+``o_pready``, ``o_pool_win_valid`` and ``o_scan_win_valid``) with the reset
+port, so that none of them is asserted while the block is in reset. That
+makes a path from an input straight to an output. With the reset on the ideal
+edge, it had to hold until the late unit clock plus 30 ps from an input that
+may change 30 ps after the edge, and hold repair had bought only the 123 ps of
+the default figures.
+
+Laid out again against its routed figures, 116 and 251 ps, the block stopped
+in clock tree synthesis. Every output that comes from a flop then has to hold
+until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
+and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
+buffers. The block is therefore timed at the default figures again. Both
+runs had the reset on the ideal edge. The SDC now times it on the unit clock
+(see `The reset`_), and the block has not been laid out since.
+
+psb_rdma
+~~~~~~~~
+
+The read engine stopped in clock tree synthesis in its first layout, timed
+against 60 and 123 ps. Before repair, 2,363 endpoints missed hold by up to
+223.4 ps, the worst of them at flops loaded from the inputs through little
+logic (the ``ring_limit_r`` of each lane from ``i_cfg``, ``tag_pending_r``
+and the tag FIFO). Its clock tree, with 3,674 register sinks and 20 RAM
+macros, came out at 157 to 252 ps at BC and 226 to 348 ps at WC, which puts
+those flops far behind the 60 ps early edge. Hold repair reached the flow's
+buffer limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left. The
+block is now timed at 157 and 348 ps.
+
+psb_wcq
+~~~~~~~
+
+The write-cache lists are nearly all RAM. The 36 macros take 70,549 of the
+71,309 µm² of cell area, so at 40% the die is 424 µm on a side. That is the
+utilization ``syn/blocks.mk`` sets, and the next run needs a machine with
+about 14 GB to spare for the detailed router.
+
+At 40% the clock tree came out 474 to 844 ps deep at WC and 311 to 683 ps at
+BC after global routing, with the RAM clock pins at the late end. Setup and
+hold were repaired after global routing (217 hold buffers), but the detailed
+router grew to 11.1 GB in its second pass and was killed when the machine ran
+out of memory.
+
+Packed at 55% to shorten the router's grid, the block did worse. Its clock
+tree after clock tree synthesis spread from 561 to 1,219 ps at WC (406 to
+990 ps at BC), with both ends at RAM clock pins, and its flops got their
+clock several hundred picoseconds after the early edge of the unit clock.
+Hold repair in clock tree synthesis started at -665.8 ps and stopped at
+-406.7 ps. After global routing, detailed placement could not fit 177 cells,
+most of them hold buffers, between the macros, so the run stopped in global
+routing.

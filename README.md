@@ -228,66 +228,43 @@ is.
 
 `make pnr` lays out the large build on ASAP7 block by block with the stock
 OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc` as
-`make synth`. `make pnr UNIT=psb_fq_die` lays out one block, and `make pnr`
-lays out every block of `syn/blocks.mk` in the order listed there and then
-checks them all (`make pnr-check` runs the check alone). The flow works in
-`$(BUILD)/pnr`. Each block is synthesized alone at its large-build
-parameters (the flow's `VERILOG_TOP_PARAMS`), placed, routed and timed at
-the slow (WC) and fast (BC) corners at 320 MHz. The RAM wrappers keep the
-fakeram and fakeregfile macros of `make synth`.
+`make synth`, and then checks every block with `syn/pnr_check.py`. It fails
+unless every block is routed with no DRC violation and no negative setup or
+hold slack at the slow (WC) and fast (BC) corners at 320 MHz.
+`make pnr UNIT=psb_fq_die` lays out one block, and `make pnr-check` runs the
+check alone. The flow works in `$(BUILD)/pnr`. Each block of
+`syn/blocks.mk` is synthesized alone at its large-build parameters and keeps
+the fakeram macros of `make synth`. One run holds about 60,000 cells in
+24 GB, so the decoder and the flash queue are laid out as their large
+submodules first and then as the rest of the unit with those submodules as
+macros. One decoder and one encoder lane are laid out.
 
-A unit laid out alone has ports that face other units, not the top's ports,
-so the SDC groups them differently. Every input except the clock, the reset
-and the power-good lines gets a maximum delay of 40% of the cycle and a
-minimum of 30 ps, and every output the same 40% with a minimum of -30 ps.
-That leaves a fifth of the cycle for the wire between two units. The reset
-keeps the top's budget and the power-good lines stay untimed.
+The ports of a block face other units, so the SDC times them against a
+virtual clock (`unit_clock`) whose early and late source latencies stand for
+the balanced clock tree at the top. Each end of a path between units gets
+40% of the cycle, with a minimum of 30 ps at the inputs and -30 ps at the
+outputs. The reset is timed on the same clock with 30% of the cycle and at
+least 30 ps, because the SoC's reset synchronizer is a flop behind that
+tree, and the power-good lines are not timed. The latencies are the earliest
+BC and the latest WC insertion delay of the block's tree measured in an
+earlier run, from `PNR_LATENCY_<module>` in `syn/blocks.mk` (143 and 286 ps
+for `psb_bchdec_chien`, 157 and 348 ps for `psb_rdma`). A block without
+figures uses 60 and 123 ps, those of the routed `psb_bchdec_syn`, until its
+first run has measured its tree. Hold repair aims 20 ps above zero, and
+40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
-At the top, the flop on the other side of a unit port sits behind the same
-balanced clock tree as the unit's own flops. A port timed against the ideal
-clock edge would launch or capture a whole clock tree early, so the unit
-ports are timed against a virtual clock (`unit_clock`) of the same period
-whose source latency stands for that tree. Its early latency is 60 ps and
-its late latency 123 ps, the clock insertion delays of the routed
-`psb_bchdec_syn` at the fast and slow corners, so neither corner is timed
-against a clock that it cannot see. For example, an input that loads a flop
-directly is launched at least 60 + 30 ps after the edge, and an output must
-hold until 123 + 30 ps after it. A block whose own tree is much deeper than
-that gets figures of its own (`PNR_LATENCY_<module>` in `syn/blocks.mk`),
-the earliest BC and latest WC insertion delay measured on an earlier layout
-of the block. `psb_bchdec_chien` is timed against 143 and 286 ps. Note
-that a path from an input straight to an output loses the spread between
-the two figures, because it is launched on the late one and captured on the
-early one. Hold repair aims 20 ps above zero, because the routed parasitics
-cost `psb_bchdec_syn` and `psb_bchenc` up to 16 ps of hold slack against
-the estimate that the repair after global routing works from. That margin
-is not always enough, because `psb_fq_die` and `psb_bchdec_chien` lost
-about 21 and 24 ps at one output each (see below), so those two aim 40 ps
-above zero (`PNR_HOLD_MARGIN_<module>` in `syn/blocks.mk`).
-
-After the flow's final report, `syn/pnr_report.tcl` writes the worst setup
-and hold slack at each corner, the count of unrouted signal nets, the core
-area and the macro count. It then times each corner once more with the
-unit clock at the block's own insertion delay range at that corner, which
-is what a balanced tree at the top gives, and writes those four slacks too
-(the worst of them is the table's own latency column). `syn/pnr_check.py`
-reads that report, the synthesis statistics, the router's last violation
-count and the run times, prints one row per block, and fails on a missing
-report or line, a report older than the stage logs before it, an unrouted
-net, a router DRC violation, or negative setup or hold slack at either
-corner, in either timing.
-
-One layout run holds about 60,000 ASAP7 cells in 24 GB of memory, so a unit
-past about 50,000 cells is laid out as its large submodules first and then
-as the rest of the unit, with those submodules placed in it as macros from
-their abstracts. Every block keeps its large-build sizes. The two decoders
-are identical, and so are the two encoder lanes, so one of each is laid out.
+The blocks that pass below were laid out before the current SDC, at 60 and
+123 ps with the reset timed against the ideal clock edge, and none of them
+has been laid out again since. Their "Own latency" column is the re-timing
+at the block's own tree, corner by corner, that `syn/pnr_report.tcl` does
+after the run. Slacks are in picoseconds. The method in full and the history
+of each block are in `doc/layout.rst`.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see below |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see `doc/layout.rst` |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +210.4 | +62.2 | +398.2 | +8.6 | +20.4 | 0 | 0 | pass |
@@ -296,197 +273,27 @@ are identical, and so are the two encoder lanes, so one of each is laid out.
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 |  | 15 | | | | | | | | | | not reached in the run time |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see below |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see below |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see `doc/layout.rst` |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see `doc/layout.rst` |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
-| `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see below |
-
-The decoder's parts are the syndromes (`psb_bchdec_syn`), the
-Berlekamp-Massey block (`psb_bchdec_bm`), the Chien search with its 32
-lanes (`psb_bchdec_chien`) and the rest of the decoder, which holds the
-chunk buffer, the output FIFO and the control. The flash queue's placement
-is split into its completion tracking (`psb_fq_done`), its die state
-(`psb_fq_die`) and the rest (`psb_fq_place`), and `psb_fq` holds the pool,
-routing and reads around it. One encoder lane (`psb_bchenc`) contains its
-parity network (`psb_bch_enc`, 4,288 cells) and the CRC.
-
-The `make synth` cell and macro counts (macros included in the cells) come
-from the hierarchical statistics of the `make synth` run in the measured
-results, which had 395,881 cells and 119 macros in all. The decoder blocks
-are those of decoder 0 and the encoder lane is lane 0. The two copies do not
-always map alike, for example the Berlekamp-Massey block of decoder 1 came
-out at 22,365 cells against 26,595. The run flattens the decoder's own logic
-into `psb_top`, so the rest of `psb_bchdec` shows only its chunk buffer (386
-cells). The layout counts come from the block's own flat synthesis in `make
-pnr`. The top level's own logic (4,149 cells in the `make synth` run) and
-the assembled top are not laid out.
-
-Slacks are in picoseconds, from the block's own `make pnr UNIT=<block>` run
-and its check, with clocks propagated and parasitics from the routed
-design. A block without figures has not finished a run.
-
-Hold repair is where the unit ports cost most. `psb_bchenc` captures the
-page header (`i_job_hdr`) straight into `hdr_r`, and timed against the ideal
-clock edge its 663 flops missed hold by up to 106.9 ps once the clock tree
-was in, which took hold repair past the flow's buffer limit (RSZ-0060). With
-the unit clock it takes 1,224 hold buffers in clock tree synthesis and 51
-after global routing, most of them on `hdr_r` at the slow corner.
-`psb_bchdec_syn` takes 1,020 and 11, most of them on its syndrome outputs,
-which come straight from flops and must hold until the late unit clock.
-
-`psb_bchdec_chien` has a much deeper clock tree than the unit clock's
-default (141 to 174 ps at BC and 225 to 265 ps at WC after global routing of
-its first layout at 43%). Timed against 60 and 123 ps, its `i_lam` inputs
-took 2,069 hold buffers in clock tree synthesis. The placer, at the
-platform's density of 0.60, left about 10% of its routing tiles over
-capacity by its own estimate. Global routing ended without overflow, but
-the detailed router went from 10,800 violations after its first pass to
-about 7,000 in its second after 50 minutes at 14.0 GB, where the run was
-stopped. Its one setup miss after global routing (-13.0 ps at WC on
-`o_res_mask[40]`) ran from `i_res_index`, and re-timed on that global route
-with 141 and 265 ps the same path missed WC setup by 74.0 ps and BC hold by
-34.9 ps.
-
-That path has since been cut in the RTL. The readout used to pass its list
-index in the same cycle that it read the entry, so the 32-to-1 entry mux ran
-from `i_res_index` straight to `o_res_beat` and `o_res_mask`. The readout now
-passes the index it will hold in the next cycle (`i_res_next_index`), and
-the block loads that entry, from the bank it will read after a pop, into a
-register that feeds both outputs. The decoder's ports see the same values
-in the same cycles as before.
-
-The second layout of `psb_bchdec_chien`, on that RTL, was timed against 141
-and 265 ps, at 35% utilization and a placement density of 0.45. The placer
-left 3% of its routing tiles over capacity, clock tree synthesis took 960
-hold buffers and global routing 311 more, and after global routing every
-setup and hold slack was positive (WC setup +866.4 ps, BC hold +19.8 ps at
-`o_res_mask[31]`). The detailed router stood at 5,354 violations 90% of the
-way through its first pass when the machine ran out of memory, and the
-kernel killed it at 13.6 GB. On the larger die the clock tree came out at
-152 to 193 ps at BC and 240 to 292 ps at WC after global routing.
-
-The third layout, on the same RTL and settings, was timed against those
-152 and 292 ps. Its detailed router went from 8,454 violations after the
-first pass to none in 64 minutes, and the whole run took 85 minutes at a
-peak of 14.5 GB. Every setup and hold slack is positive except BC hold,
-which misses by 4.4 ps at `o_res_mask[30]`. That output comes straight from
-a flop through eight hold buffers and the output buffer, and at the fast
-corner it must hold until 322 ps, the late unit clock plus 30 ps. The
-repair after global routing (1,068 hold buffers in clock tree synthesis
-and 297 after global routing) left every endpoint at least 20.0 ps above
-zero on estimated parasitics, and the routed wires took more than that
-margin back on this output. Timed at the routed tree's own insertion delays
-(143 to 181 ps at BC and 232 to 286 ps at WC), every slack is positive, the
-worst being +30.9 ps of BC hold. `syn/blocks.mk` now holds the routed
-figures, 143 and 286 ps, and a hold margin of 40 ps for the next run,
-which has not been made.
-Re-timed on the same routed design with those two figures, every slack is
-positive, but BC hold at `o_res_mask[30]` is only +1.6 ps.
-
-`psb_bchdec_bm` passes at the default unit clock, although its own tree is
-deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The 60 ps
-early edge cost it 1,645 hold buffers in clock tree synthesis, most of
-them on its input queue (`queue_r`). Its detailed router needs 98 minutes, from
-7,430 violations after the first pass to none, and the whole run takes 121
-minutes at a peak of 10.1 GB.
-
-`psb_fq_die` is laid out at 30% utilization, because at 40% its 2,976
-ports need more edge positions than the die has (the flow asked for a
-perimeter of 285.7 µm against 281.6 µm). It routes clean, but in that run
-`o_fetch_valid` was a compare of `position_r` against the pool count that
-`i_count` supplies for the slot being refilled, with no flop between the
-port and the output. Laid out alone, that path got the rest of the cycle
-after both 40% budgets, and it missed WC setup by 53.2 ps (29.6 ps at the
-block's own clock latency). The RTL now registers that compare when the
-refill picks the die, so `o_fetch_valid` comes from flops, and a
-`POOL_COUNT` write in the cycle before the look holds the look for one
-cycle (`i_count_write`, one more port).
-
-Laid out again on that RTL, `psb_fq_die` routes clean at a peak of 6.5 GB
-and meets setup at both corners (+197.4 ps at WC), but it
-misses BC hold by 1.2 ps at `o_block[141]`. That output comes straight
-from a flop through its output buffer. The repair after global routing
-left every endpoint at least 20.0 ps above zero on estimated parasitics
-and added no buffer to this one, and the routed design lost 21.2 ps or more
-on it.
-`psb_bchdec_chien` misses BC hold the same way, on a flop-driven output,
-so both blocks show that 20 ps of hold margin does not always cover the
-difference between the estimated and the routed parasitics. Timed at its
-own routed tree (81 to 102 ps at BC), `psb_fq_die` passes every check, the
-worst being +19.8 ps of BC hold. Both blocks now have a hold margin of
-40 ps of their own in `syn/blocks.mk` (`PNR_HOLD_MARGIN_<module>`).
-
-With that margin `psb_fq_die` passes, on the same RTL and settings
-otherwise. The run took 23 minutes at a peak of 6.9 GB, and the worst slack
-is +13.5 ps of BC hold (+33.1 ps at its own clock latency). The Chien block
-has not been laid out with it yet.
-
-`psb_fq_place` has not finished a layout run. Laid out alone, its dispatch
-ran from `i_chan_ok` to `o_prog_valid` and `o_route_valid` with no flop in
-between, because `psb_fq` builds `i_chan_ok` from the command slots and
-route locks that `o_prog_valid` then takes. Placement now picks the die and
-makes its last check from a copy of `i_chan_ok` registered one cycle
-earlier, so both outputs come from flops. A channel turns unusable only by
-taking a program or a read, and placement sends one program and then
-settles for a cycle. The copy can therefore only be stale if a read takes
-the channel in the cycle before a program, and `psb_fq` holds read commands
-back in that cycle (`o_prog_next`). A dump and the resume reads run in
-different modes, so at the top level the hold never delays a read.
-
-`psb_wcq` is nearly all RAM. Its 36 macros take 70,549 of its 71,309 µm²
-of cell area, so at 40% the die is 424 µm on a side, and its clock tree
-came out 474 to 844 ps deep at WC and 311 to 683 ps at BC after global
-routing, with the RAM clock pins at the late end. Setup and hold were
-repaired after global routing (217 hold buffers), but the detailed router
-grew to 11.1 GB in its second pass and was killed when the machine ran out
-of memory.
-
-Packed at 55% to shorten the router's grid, `psb_wcq` did worse. Its clock
-tree after clock tree synthesis spread from 561 to 1,219 ps at WC (406 to
-990 ps at BC), with both ends at RAM clock pins, and its flops got their
-clock several hundred picoseconds after the early edge of the unit clock.
-Hold repair in clock tree synthesis started at -665.8 ps and stopped at
--406.7 ps, and after global routing detailed placement could not fit 177
-cells, most of them hold buffers, between the macros, so the run stopped
-in global routing.
-`syn/blocks.mk` sets it back to 40%, and its next run needs a machine with
-about 14 GB to spare for the detailed router.
-
-`psb_regs` routes clean at the default unit clock, but its own tree is
-deeper (116 to 145 ps at BC and 203 to 251 ps at WC, routed), and timed at
-those figures it misses BC hold by 4.3 ps from `i_rst_n` to `o_cmd_valid`.
-The block gates four of its outputs (`o_cmd_valid`, `o_pready`,
-`o_pool_win_valid` and `o_scan_win_valid`) with the reset port, so that
-none of them is asserted while the block is in reset. That makes a path
-from an input straight to an output, which must hold until the late unit
-clock plus 30 ps from an input that may change 30 ps after the ideal edge,
-and hold repair had bought only the 123 ps of the default figures. Laid
-out again against its routed figures, 116 and 251 ps, the block stopped in
-clock tree synthesis. Every output that comes from a flop then has to hold
-until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
-and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
-buffers. The block is therefore timed at the default figures again.
-
-`psb_rdma` stopped in clock tree synthesis. Before repair, 2,363
-endpoints missed hold by up to 223.4 ps, the worst of them at flops loaded
-from the inputs through little logic (each lane's `ring_limit_r` from
-`i_cfg`, `tag_pending_r` and the tag FIFO). Its clock tree, with 3,674
-register sinks and 20 RAM macros, puts those flops far behind the 60 ps
-early edge of the unit clock, and hold repair reached the flow's buffer
-limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left.
-
-`psb_fq_done` takes 1,051 hold buffers in clock tree synthesis. Its
-detailed router goes from 9,838 violations after the first pass to none,
-and the whole run takes 81 minutes at a peak of 7.2 GB.
+| `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see `doc/layout.rst` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_fq_die`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics (`psb_fq_die` missed the same way by 1.2 ps and passes with a margin of 40 ps, which the Chien block has not been run with). `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec` and `psb_fq` wait for the blocks they take as macros, and `psb_fq_place`, `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
+| Layout of `psb_bchdec_chien` | misses BC hold by 4.4 ps at `o_res_mask[30]` in its best run, and has not been run with its 40 ps hold margin |
+| Layout of `psb_bchdec` | not run, because it takes `psb_bchdec_chien` as a macro |
+| Layout of `psb_fq_place` | no finished run, not reached in the run time |
+| Layout of `psb_fq` | not run, because it takes `psb_fq_place` as a macro |
+| Layout of `psb_resume` | not laid out, not reached in the run time |
+| Layout of `psb_ckpt` | not laid out, not reached in the run time |
+| Layout of `psb_regs` | misses BC hold by 4.3 ps at its own clock latency from `i_rst_n` to `o_cmd_valid`, with the reset on the ideal edge, and has not been run with the reset on the unit clock |
+| Layout of `psb_rdma` | stopped in clock tree synthesis with -168.4 ps of hold left at the buffer limit, timed at 60 and 123 ps, and has not been run at 157 and 348 ps |
+| Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48 |
 | Review cases 55 to 58 and 60 only partly tested | these state rules of resume's pass 2 that a review of its bound found unclear: each pass 2 of a fall-back bounded on its own, a verdict that does not wait for its read's status, the cycles in which a page read counts as open, the read time R when channels differ, and a trailer read on another die of the walk's channel waiting behind a page. The text is fixed, but no test checks a fall-back pass, a slow status or the other-die case against it (`doc/design_review.rst`) |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
