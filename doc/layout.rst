@@ -49,7 +49,8 @@ can change the following settings, each named with the module as suffix
      - blocks laid out earlier and placed in this one as macros
      - none
    * - ``PNR_LATENCY_<module>``
-     - early and late source latency of the unit clock (ps)
+     - early and late source latency of the unit clock (ps), and optionally
+       the late latency of the outputs' capture clock
      - 60 123
    * - ``PNR_HOLD_MARGIN_<module>``
      - hold slack that repair aims for (ps)
@@ -97,7 +98,7 @@ the SDC sorts the ports of a block as follows.
      - 40% of the cycle (1,250 ps)
      - 30 ps
    * - every output
-     - ``unit_clock``
+     - ``unit_capture_clock``
      - 40% of the cycle (1,250 ps)
      - -30 ps
    * - ``i_rst_n``
@@ -148,37 +149,50 @@ latest WC insertion delay measured in an earlier run of the block, and the
 comment above it names that run. A block without figures uses 60 and 123 ps
 until its first run has measured its tree.
 
+The outputs are captured on a copy of the unit clock, ``unit_capture_clock``,
+with the same early latency. Its late latency is a third figure in
+``PNR_LATENCY_<module>`` where one is given, the latest insertion delay at
+the fast corner, and otherwise the late figure of ``unit_clock``. A
+flop-driven output must hold until that late edge plus 30 ps, and hold
+matters at the fast corner. With the slow corner's late figure there, every
+output bit of a deep block would need a chain of hold buffers for about
+100 ps that no flop at the top needs at that corner. That is how the second
+run of ``psb_regs`` reached the buffer limit. Slow corner hold on the outputs
+is still checked, by the re-timing at each corner's own figures.
+
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Early (ps)
      - Late (ps)
+     - Output late (ps)
      - Measured in
    * - ``psb_bchdec_chien``
      - 143
      - 286
+     - 181
      - its third layout, routed (143 to 181 ps at BC, 232 to 286 ps at WC)
    * - ``psb_rdma``
      - 157
      - 348
+     - 252
      - its first layout, after clock tree synthesis (157 to 252 ps at BC,
        226 to 348 ps at WC)
+   * - ``psb_regs``
+     - 116
+     - 251
+     - 145
+     - its first layout, routed (116 to 145 ps at BC, 203 to 251 ps at WC)
    * - every other block
      - 60
      - 123
+     - 123
      - the routed ``psb_bchdec_syn``
 
-``psb_regs`` is the exception. Its tree has been measured (116 to 145 ps at
-BC and 203 to 251 ps at WC), but a run at those figures stopped in clock tree
-synthesis, so it stays at the defaults (see its section below).
-
 Note that a path from an input straight to an output loses the spread
-between the two figures, at setup and at hold, because it is launched on one
-figure and captured on the other. A late figure also sets how long every
-flop-driven output must hold at the fast corner, which is the late figure
-plus 30 ps. Where the flops of the block launch well before that, every such
-output needs hold buffers.
+between the early figure and the late one of the other clock, because it is
+launched on one and captured on the other.
 
 The reset
 ~~~~~~~~~
@@ -219,8 +233,8 @@ of two or more pins with no wire), the core area and the macro count. It then
 times each corner once more with the unit clock at the insertion delay range
 of the block's tree at that corner, which is what a balanced tree at the top
 gives, and writes those four slacks as well. The worst of them is the "Own
-latency" column of the table. The re-timing moves the whole unit clock, so
-with the current SDC it moves the reset too.
+latency" column of the table. The re-timing moves both unit clocks, so
+with the current SDC it moves the reset and the outputs too.
 
 ``syn/pnr_check.py`` reads that report, the cell count of the block's
 synthesis, the utilization from the final report, the last violation count of
@@ -300,8 +314,9 @@ psb_bchdec_chien
 The Chien search has a much deeper clock tree than the default figures. We
 lay it out at 35% utilization and a placement density of 0.45. At 43% and
 the platform's density of 0.60 the placer left about 10% of its routing
-tiles over capacity by its own estimate, and at the current settings 3%. It is timed at 143 and 286 ps with
-a hold margin of 40 ps, and that run has not been made yet.
+tiles over capacity by its own estimate, and at the current settings 3%.
+It is timed at 143 and 286 ps, with its outputs captured at 181 ps, and a
+hold margin of 40 ps, and that run has not been made yet.
 
 .. list-table::
    :header-rows: 1
@@ -456,9 +471,10 @@ Laid out again against its routed figures, 116 and 251 ps, the block stopped
 in clock tree synthesis. Every output that comes from a flop then has to hold
 until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
 and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
-buffers. The block is therefore timed at the default figures again. Both
-runs had the reset on the ideal edge. The SDC now times it on the unit clock
-(see `The reset`_), and the block has not been laid out since.
+buffers. Both runs had the reset on the ideal edge. The SDC now times the
+reset on the unit clock (see `The reset`_) and captures the outputs at the
+fast corner's latest figure, and the block is timed at 116, 251 and 145 ps.
+It has not been laid out that way yet.
 
 psb_rdma
 ~~~~~~~~

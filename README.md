@@ -247,10 +247,11 @@ outputs. The reset is timed on the same clock with 30% of the cycle and at
 least 30 ps, because the SoC's reset synchronizer is a flop behind that
 tree, and the power-good lines are not timed. The latencies are the earliest
 BC and the latest WC insertion delay of the block's tree measured in an
-earlier run, from `PNR_LATENCY_<module>` in `syn/blocks.mk` (143 and 286 ps
-for `psb_bchdec_chien`, 157 and 348 ps for `psb_rdma`). A block without
-figures uses 60 and 123 ps, those of the routed `psb_bchdec_syn`, until its
-first run has measured its tree. Hold repair aims 20 ps above zero, and
+earlier run, from `PNR_LATENCY_<module>` in `syn/blocks.mk`. The outputs
+are captured on a copy of that clock whose late latency can be the latest
+fast corner figure, because output hold matters at the fast corner. A block
+without figures uses 60 and 123 ps, those of the routed `psb_bchdec_syn`,
+until its first run has measured its tree. Hold repair aims 20 ps above zero, and
 40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
 The blocks that pass below were laid out before the current SDC, at 60 and
