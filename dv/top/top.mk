@@ -9,7 +9,8 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
-	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh dv/top/top.mk \
+	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
+	dv/top/psb_full_chain_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -388,3 +389,11 @@ TOP_TESTS += top-budget_repeat_drain
 
 top-budget_repeat_drain: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,budget_repeat_drain,small,80,+timeout=8000000)
+
+# A repeat-dump chain up to the sequence number limit, resumed, and the
+# repeat dump one page past it refused
+TOP_TESTS += top-full_chain
+.PHONY: top-full_chain
+
+top-full_chain: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,full_chain,large,84,+timeout=60000000)
