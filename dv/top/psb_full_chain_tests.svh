@@ -7,8 +7,9 @@ function automatic void mark_unplaced_run(model_dump dump, int first, int count)
     model_page page;
     page = dump.pages[seq];
     page.unplaced = 1;
-    for (int slot = 0; slot < SLOTS; slot++)
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (page.slot_valid[slot]) dump.status[page.entry[slot]] = ST_SKIPPED;
+    end
   end
   psb_model::build_seal(dump);
 endfunction
@@ -26,6 +27,13 @@ function automatic void written_blocks(ref scan_block_t list[$]);
   end
 endfunction
 
+// Blocks that took a program, failed or not
+function automatic int blocks_programmed();
+  bit used[bit [17:0]];
+  foreach (progs[index]) used[progs[index].addr[26:9]] = 1;
+  return used.num();
+endfunction
+
 // The first data pages of G fail every program, so G + 1 has more entries
 // left than sequence numbers and stops at N = MAX_PAGES - 1. G + 2 starts
 // exactly at the room limit with no data page of its own. One more journal
@@ -34,7 +42,7 @@ task automatic test_full_chain();
   int used[$];
   model_entry_t entries[$];
   model_dump dumps[3];
-  model_dump next;
+  model_dump beyond;
   model_resume expected;
   int tail;
   int unplaced;
@@ -67,8 +75,11 @@ task automatic test_full_chain();
   tail = dumps[0].n + 1 - dumps[0].data_end;
   unplaced = BUILD_MAX_PAGES - dumps[0].data_end - tail + 1;
   if (dumps[0].data_end != ENTRIES / SLOTS || unplaced < 1 || unplaced > dumps[0].data_end)
-    tb_fail($sformatf("the model gives %0d data pages and %0d tail pages, no room to plan the chain",
-                      dumps[0].data_end, tail));
+    tb_fail($sformatf(
+            "the model gives %0d data pages and %0d tail pages, no room to plan the chain",
+            dumps[0].data_end,
+            tail
+            ));
   $display("full_chain: %0d data pages and %0d tail pages a dump, %0d data pages of G not placed",
            dumps[0].data_end, tail, unplaced);
   for (int seq = 0; seq < unplaced; seq++)
@@ -81,8 +92,9 @@ task automatic test_full_chain();
   sealed_at[0] = cycle - start;
   foreach (fail_rules[index]) begin
     if (fail_rules[index].count != 0) begin
-      tb_error($sformatf("G: page %0d failed %0d times too few", fail_rules[index].seq,
-                         fail_rules[index].count));
+      tb_error(
+          $sformatf(
+          "G: page %0d failed %0d times too few", fail_rules[index].seq, fail_rules[index].count));
       break;
     end
   end
@@ -108,17 +120,31 @@ task automatic test_full_chain();
     expect_kept(dumps[link-1], dumps[link], labels[link]);
     if (dumps[link].n != BUILD_MAX_PAGES - 1 || !dumps[link].pool_exhausted ||
         dumps[link].link_first.size() != link + 1)
-      tb_error($sformatf("%s: the model gives N = %0d and %0d links, the test meant %0d and %0d",
-                         labels[link], dumps[link].n, dumps[link].link_first.size(),
-                         BUILD_MAX_PAGES - 1, link + 1));
+      tb_error($sformatf(
+               "%s: the model gives N = %0d and %0d links, the test meant %0d and %0d",
+               labels[link],
+               dumps[link].n,
+               dumps[link].link_first.size(),
+               BUILD_MAX_PAGES - 1,
+               link + 1
+               ));
   end
   if (dumps[2].first_seq + tail != BUILD_MAX_PAGES || dumps[2].data_pages != 0)
-    tb_error($sformatf("G + 2 starts at %0d with %0d data pages, the test meant %0d and none",
-                       dumps[2].first_seq, dumps[2].data_pages, BUILD_MAX_PAGES - tail));
+    tb_error($sformatf(
+             "G + 2 starts at %0d with %0d data pages, the test meant %0d and none",
+             dumps[2].first_seq,
+             dumps[2].data_pages,
+             BUILD_MAX_PAGES - tail
+             ));
   foreach (dumps[link])
-    $display("full_chain: %s sealed %0d cycles after its line drop, %0d data pages from %0d, N = %0d",
-             labels[link], sealed_at[link], dumps[link].data_pages, dumps[link].first_seq,
-             dumps[link].n);
+    $display(
+        "full_chain: %s sealed %0d cycles after its line drop, %0d data pages from %0d, N = %0d",
+        labels[link],
+        sealed_at[link],
+        dumps[link].data_pages,
+        dumps[link].first_seq,
+        dumps[link].n
+    );
 
   // One more journal page, written in IDLE, keeps the chain and puts the
   // next repeat dump one page past the limit
@@ -127,8 +153,8 @@ task automatic test_full_chain();
   reopen_checks();
   cfg.journal_end = 128 * PAYLOAD_BYTES;
   u_apb.write(REG_JOURNAL_END, cfg.journal_end);
-  next = psb_model::predict_repeat(dumps[2], cfg, entries, dram_errors);
-  if (psb_model::repeat_on_fault(dumps[2]) != RP_REPEAT || !next.refused)
+  beyond = psb_model::predict_repeat(dumps[2], cfg, entries, dram_errors);
+  if (psb_model::repeat_on_fault(dumps[2]) != RP_REPEAT || !beyond.refused)
     tb_fail("the model does not refuse G + 3 for room");
   drain_log_quiet();
   u_host.open = 0;
@@ -142,23 +168,28 @@ task automatic test_full_chain();
   check_dump_registers(dumps[2]);
   expect_no_pages(dumps[2].generation + 1, "G + 3");
   if (shed_req != 0 || quiesce_req)
-    tb_error($sformatf("G + 3: shed %h or quiesce %0d still requested in IDLE", shed_req,
-                       quiesce_req));
+    tb_error($sformatf(
+             "G + 3: shed %h or quiesce %0d still requested in IDLE", shed_req, quiesce_req));
   $display("[%0d] full_chain: G + 3 needs %0d pages from %0d, refused", cycle, tail + 1,
            dumps[2].first_seq);
 
   // Resume of the chain, every page of it below MAX_PAGES
   scan.delete();
   written_blocks(scan);
-  $display("full_chain: %0d pool and reserve blocks written", scan.size());
-  if (scan.size() > 256) tb_fail($sformatf("%0d blocks to scan, the scan window holds 256",
-                                           scan.size()));
+  $display("full_chain: %0d blocks programmed, %0d of them hold a page", blocks_programmed(),
+           scan.size());
+  if (scan.size() > 256)
+    tb_fail($sformatf("%0d blocks to scan, the scan window holds 256", scan.size()));
   restart_for_resume(scan);
   expected = psb_model::predict_resume(store, scan, resume_config());
   if (expected.result != 1 || expected.generation != dumps[2].generation ||
       expected.pages != BUILD_MAX_PAGES)
-    tb_error($sformatf("the model resumes generation %0d with %0d pages (result %0d)",
-                       expected.generation, expected.pages, expected.result));
+    tb_error($sformatf(
+             "the model resumes generation %0d with %0d pages (result %0d)",
+             expected.generation,
+             expected.pages,
+             expected.result
+             ));
   start = cycle;
   start_resume();
   wait_resume_end(30000000);

@@ -36,7 +36,7 @@ TOP_MEASURE := power-cut measure-dump
 
 # The slowest tests, which CI names ahead of make test so that they start
 # as soon as their build is done
-TOP_FIRST := top-repeat_recharged top-repeat_chain top-power_cut_short top-repeat_cases \
+TOP_FIRST := top-full_chain top-repeat_recharged top-repeat_chain top-power_cut_short top-repeat_cases \
 	top-order_cases top-large_tag_pages
 .PHONY: top-first
 top-first: $(filter-out $(KNOWN_FAIL),$(TOP_FIRST))
