@@ -36,6 +36,7 @@ module psb_flash_bfm
     bit       fail;
     int       die;
     int       prog;
+    longint   due;
   } status_t;
 
   bit die_busy[MAX_DIES];
@@ -389,7 +390,7 @@ module psb_flash_bfm
             store_page(prog, die, 0);
           end
           progs[prog].fail = fail;
-          statuses.push_back('{progs[prog].tag, fail, die, prog});
+          statuses.push_back('{progs[prog].tag, fail, die, prog, 0});
           die_done_at[die] = 0;
         end
       end
@@ -415,7 +416,7 @@ module psb_flash_bfm
         // draw only when asked, so that other tests keep their random sequence
         fail = 0;
         if (flash_read_fail_pct != 0) fail = stream.percent() < flash_read_fail_pct;
-        statuses.push_back('{read_tag, fail, read_die, -1});
+        statuses.push_back('{read_tag, fail, read_die, -1, cycle + flash_read_status_hold});
         reading = 0;
       end
       if (!reading && reads.size() != 0 && cycle >= reads[0].ready_at) begin
@@ -436,7 +437,8 @@ module psb_flash_bfm
 
       o_cmd_ready <= stream.percent() >= flash_cmd_idle_pct;
       o_fw_tready <= stream.percent() >= flash_fw_idle_pct;
-      if (statuses.size() != 0 && (o_sts_valid && !i_sts_ready || stream.percent() >= flash_sts_idle_pct)) begin
+      if (statuses.size() != 0 && cycle >= statuses[0].due &&
+          (o_sts_valid && !i_sts_ready || stream.percent() >= flash_sts_idle_pct)) begin
         o_sts_valid <= 1;
         o_sts <= '{tag: statuses[0].tag, fail: statuses[0].fail};
       end else begin

@@ -1040,10 +1040,7 @@ task automatic test_large_resume_deep_blocks();
 
     // the window at the ports, from the first trailer read of pass 2 to
     // the RESUME_DONE pulse
-    drain_log(seen);
-    done_at = 0;
-    foreach (seen[index])
-      if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+    resume_done_cycle(done_at);
     if (done_at == 0 || pass2_first_trailer == 0 || done_at < pass2_first_trailer)
       tb_error($sformatf("pass 2 window not found at the ports, first trailer %0d, RESUME_DONE %0d",
                          pass2_first_trailer, done_at));
@@ -1065,4 +1062,339 @@ task automatic test_large_resume_deep_blocks();
              real'(window) / real'(bound));
     if (window > bound) tb_error("pass 2 took longer than its bound");
   end
+endtask
+
+// Pass 2 of a fall-back at the ports
+
+// A pass 2 starts at the first trailer read after a seal copy and ends at
+// the command of the next seal copy, or at RESUME_DONE for the last one.
+// Pass 1 reads trailers only and a seal check reads seal copies only, so the
+// kind of each read and the page type at its address split the record.
+typedef struct {
+  longint unsigned first_trailer;
+  longint unsigned seal_copy_cycle;
+  int              trailers;
+  int              pages;
+} pass2_run_t;
+
+function automatic bit holds_seal(bit [26:0] addr);
+  beat_t beats[];
+  if (!store.pages.exists(addr)) return 0;
+  beats = store.pages[addr];
+  return beats[2112][31:0] == PAGE_MAGIC && beats[2113][23:16] == PT_SEAL;
+endfunction
+
+function automatic void split_pass2(ref pass2_run_t runs[$]);
+  pass2_run_t run;
+  bit in_pass2;
+  bit seal_seen;
+  runs.delete();
+  in_pass2  = 0;
+  seal_seen = 0;
+  foreach (read_records[index]) begin
+    if (read_records[index].trailer) begin
+      if (seal_seen && !in_pass2) begin
+        run = '{read_records[index].cmd_cycle, 0, 0, 0};
+        in_pass2 = 1;
+      end
+      if (in_pass2) run.trailers += 1;
+    end else if (holds_seal(read_records[index].addr)) begin
+      if (in_pass2) begin
+        run.seal_copy_cycle = read_records[index].cmd_cycle;
+        runs.push_back(run);
+      end
+      seal_seen = 1;
+      in_pass2  = 0;
+    end else if (in_pass2) begin
+      run.pages += 1;
+    end else begin
+      tb_error($sformatf(
+               "full read of %s in cycle %0d outside pass 2",
+               addr_text(
+                   read_records[index].addr
+               ),
+               read_records[index].cmd_cycle
+               ));
+    end
+  end
+  if (in_pass2) runs.push_back(run);
+endfunction
+
+function automatic int trailers_in_block(int pages);
+  return (pages < pages_per_block) ? pages + 1 : pages_per_block;
+endfunction
+
+// Generation 4 comes first in the scan, behind a block that holds a failing
+// copy of its seal, and generation 5 follows. Page 3 of generation 5 fails
+// in place, so its pass 2 runs to the end and resume falls back. Blocks of
+// eight pages spread both dumps over several channels.
+localparam int FALLBACK_PAGES_PER_BLOCK = 8;
+localparam int FALLBACK_COPY_CHAN = 8;
+localparam int FALLBACK_COPY_BLOCK = 620;
+localparam int FALLBACK_BAD_PAGE = 3;
+
+task automatic fallback_layout(output model_dump newer, output model_dump older,
+                               output int trailers);
+  model_cfg_t older_cfg;
+  model_entry_t entries[$];
+  scan_block_t newer_blocks[$];
+  scan_block_t older_blocks[$];
+  bit [26:0] newer_where[int];
+  bit [26:0] older_where[int];
+
+  default_config();
+  pages_per_block = FALLBACK_PAGES_PER_BLOCK;
+  flash_cmd_idle_pct = 0;
+  flash_fr_idle_pct = 0;
+  flash_sts_idle_pct = 0;
+  erase_all();
+
+  older_cfg = cfg;
+  older_cfg.generation = 4;
+  for (int index = 0; index < 30; index++)
+    entries.push_back('{index * 11 + 3, index % 4, 64'(index) << 20, index});
+  older = psb_model::predict_dump(older_cfg, entries, dram_errors);
+  entries.delete();
+  for (int index = 0; index < 48; index++)
+    entries.push_back('{index * 13 + 7, index % 4, 64'(index) << 22, index});
+  newer = psb_model::predict_dump(cfg, entries, dram_errors);
+
+  for (int block = 0; block * pages_per_block <= older.n; block++)
+    older_blocks.push_back('{block, 1, 700 + block});
+  for (int block = 0; block * pages_per_block <= newer.n; block++)
+    newer_blocks.push_back('{4 + block, 2, 710 + block});
+  preload_dump(older, older_blocks, older_where);
+  preload_dump(newer, newer_blocks, newer_where);
+  void'(place_copy_at(older_where[older.n], FALLBACK_COPY_CHAN, FALLBACK_COPY_BLOCK, 0, 2, 40));
+  damage(newer_where[FALLBACK_BAD_PAGE], 5, 40);
+
+  scan.delete();
+  scan.push_back('{FALLBACK_COPY_CHAN, 3, FALLBACK_COPY_BLOCK});
+  foreach (older_blocks[index]) scan.push_back(older_blocks[index]);
+  foreach (newer_blocks[index]) scan.push_back(newer_blocks[index]);
+
+  // every pass walks every block up to its first erased page
+  trailers = trailers_in_block(1);
+  for (int first = 0; first <= older.n; first += pages_per_block)
+    trailers += trailers_in_block(
+        (older.n + 1 - first < pages_per_block) ? older.n + 1 - first : pages_per_block
+    );
+  for (int first = 0; first <= newer.n; first += pages_per_block)
+    trailers += trailers_in_block(
+        (newer.n + 1 - first < pages_per_block) ? newer.n + 1 - first : pages_per_block
+    );
+  $display(
+      "[%0d] generation 4 has %0d pages in %0d blocks, generation 5 %0d pages in %0d blocks, %0d trailer reads a pass",
+      cycle, older.n + 1, older_blocks.size(), newer.n + 1, newer_blocks.size(), trailers);
+endtask
+
+// Resume of the fall-back layout with the reads recorded at the ports, split
+// into its pass 2 runs
+task automatic fallback_resume(output pass2_run_t runs[$], output longint unsigned done_at);
+  restart_for_resume(scan);
+  resume_done_cycle(done_at);
+  start_read_records();
+  large_resume(scan, 1, 1);
+  read_record_on = 0;
+  resume_done_cycle(done_at);
+  split_pass2(runs);
+  if (done_at == 0) tb_error("no RESUME_DONE in the event log");
+  if (runs.size() != 2)
+    tb_error($sformatf("%0d pass 2 runs at the ports, the fall-back gives 2", runs.size()));
+endtask
+
+// A pass 2 that ends in a fall-back, and the pass 2 after it, each within
+// its own bound. The first is counted to the command of generation 4's
+// first seal copy and the second to RESUME_DONE, and the seal check between
+// them, with its failing copy, is not counted.
+task automatic test_large_fallback_bound();
+  model_dump newer;
+  model_dump older;
+  int trailers;
+  pass2_run_t runs[$];
+  longint unsigned done_at;
+
+  fallback_layout(newer, older, trailers);
+  fallback_resume(runs, done_at);
+  if (runs.size() != 2) return;
+
+  for (int run = 0; run < 2; run++) begin
+    longint unsigned ends;
+    longint unsigned window;
+    longint unsigned bound;
+    int pages;
+    ends  = (run == 0) ? runs[0].seal_copy_cycle : done_at;
+    pages = (run == 0) ? newer.n : older.n;
+    if (run == 1 && runs[1].seal_copy_cycle != 0)
+      tb_error("a seal copy was read after the pass 2 of generation 4");
+    if (ends <= runs[run].first_trailer) begin
+      tb_error($sformatf(
+               "pass 2 of generation %0d starts in cycle %0d and ends in cycle %0d",
+               5 - run,
+               runs[run].first_trailer,
+               ends
+               ));
+      continue;
+    end
+    if (runs[run].trailers != trailers || runs[run].pages != pages)
+      tb_error($sformatf(
+               "pass 2 of generation %0d read %0d trailers and %0d pages in full, the layout gives %0d and %0d",
+               5 - run,
+               runs[run].trailers,
+               runs[run].pages,
+               trailers,
+               pages
+               ));
+    window = ends - runs[run].first_trailer;
+    bound  = pass2_bound(trailers, pages, flash_read_time + FLASH_READ_EXTRA, run == 0);
+    $display(
+        "[%0d] pass 2 of generation %0d: %0d cycles at the ports from cycle %0d for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
+        cycle, 5 - run, window, runs[run].first_trailer, trailers, pages, bound,
+        real'(window) / real'(bound));
+    if (window > bound)
+      tb_error($sformatf("pass 2 of generation %0d took longer than its bound", 5 - run));
+  end
+  $display("[%0d] seal check of generation 4 between the passes: %0d cycles, uncounted", cycle,
+           runs[1].first_trailer - runs[0].seal_copy_cycle);
+endtask
+
+// Every read status held back far past the verdict of its read. The next
+// scan read on a free die comes before the status of the last, a seal copy
+// of the fall-back meets a page read of the failed pass 2 that waits for its
+// status, and RESUME ends only after the last status is taken.
+localparam int STATUS_HOLD = 2000;
+
+task automatic test_large_slow_status();
+  model_dump newer;
+  model_dump older;
+  int trailers;
+  pass2_run_t runs[$];
+  longint unsigned done_at;
+  longint unsigned last_status;
+  longint unsigned last_beat;
+  int early;
+  int pairs;
+  int first_full;
+  int met;
+
+  fallback_layout(newer, older, trailers);
+  flash_read_status_hold = STATUS_HOLD;
+  fallback_resume(runs, done_at);
+  flash_read_status_hold = 0;
+  foreach (runs[run])
+    $display(
+        "[%0d] pass 2 of generation %0d: from cycle %0d to %0d, %0d trailer reads and %0d pages in full",
+        cycle,
+        5 - run,
+        runs[run].first_trailer,
+        run == 0 ? runs[run].seal_copy_cycle : done_at,
+        runs[run].trailers,
+        runs[run].pages
+    );
+
+  last_status = 0;
+  last_beat   = 0;
+  first_full  = read_records.size();
+  foreach (read_records[index]) begin
+    if (read_records[index].last_beat_cycle == 0 || read_records[index].sts_cycle == 0)
+      tb_error($sformatf(
+               "read of %s commanded in cycle %0d has no last beat or status",
+               addr_text(
+                   read_records[index].addr
+               ),
+               read_records[index].cmd_cycle
+               ));
+    if (read_records[index].sts_cycle > last_status) last_status = read_records[index].sts_cycle;
+    if (read_records[index].last_beat_cycle > last_beat)
+      last_beat = read_records[index].last_beat_cycle;
+    if (!read_records[index].trailer && index < first_full) first_full = index;
+  end
+
+  // pass 1: a trailer read followed by one on a die that was free at its
+  // last beat
+  pairs = 0;
+  early = 0;
+  for (int index = 0; index + 1 < first_full; index++) begin
+    read_record_t read;
+    read_record_t next;
+    bit die_free;
+    read = read_records[index];
+    next = read_records[index+1];
+    if (next.addr[26:21] == read.addr[26:21]) continue;
+    die_free = 1;
+    for (int earlier = 0; earlier < index; earlier++)
+    if (read_records[earlier].addr[26:21] == next.addr[26:21] &&
+          read_records[earlier].sts_cycle >= read.last_beat_cycle)
+      die_free = 0;
+    if (!die_free) continue;
+    pairs++;
+    if (next.cmd_cycle < read.sts_cycle) early++;
+    else
+      tb_error($sformatf(
+               "trailer read of %s waited for the status of %s: last beat %0d, status %0d, next command %0d",
+               addr_text(
+                   next.addr
+               ),
+               addr_text(
+                   read.addr
+               ),
+               read.last_beat_cycle,
+               read.sts_cycle,
+               next.cmd_cycle
+               ));
+  end
+  $display(
+      "[%0d] pass 1: %0d of %0d trailer reads on a free die commanded before the status of the read before them",
+      cycle, early, pairs);
+  if (pairs == 0) tb_error("pass 1 never moved to a free die");
+
+  // seal copies alone from command to last beat, and the first copy of
+  // generation 4 meeting an open page read of generation 5
+  met = 0;
+  foreach (read_records[index]) begin
+    read_record_t copy;
+    copy = read_records[index];
+    if (copy.trailer || !holds_seal(copy.addr)) continue;
+    foreach (read_records[other]) begin
+      if (other == index) continue;
+      if (read_records[other].cmd_cycle <= copy.last_beat_cycle &&
+          read_records[other].last_beat_cycle >= copy.cmd_cycle)
+        tb_error($sformatf(
+                 "read of %s in cycles %0d to %0d beside seal copy %s in %0d to %0d",
+                 addr_text(
+                     read_records[other].addr
+                 ),
+                 read_records[other].cmd_cycle,
+                 read_records[other].last_beat_cycle,
+                 addr_text(
+                     copy.addr
+                 ),
+                 copy.cmd_cycle,
+                 copy.last_beat_cycle
+                 ));
+      if (runs.size() == 2 && copy.cmd_cycle == runs[0].seal_copy_cycle &&
+          !read_records[other].trailer && !holds_seal(
+              read_records[other].addr
+          ) && read_records[other].cmd_cycle < copy.cmd_cycle &&
+              read_records[other].sts_cycle > copy.cmd_cycle) begin
+        met++;
+        $display(
+            "[%0d] seal copy %s commanded in cycle %0d, page read of %s open from %0d, last beat %0d, status %0d",
+            cycle, addr_text(copy.addr), copy.cmd_cycle, addr_text(read_records[other].addr),
+            read_records[other].cmd_cycle, read_records[other].last_beat_cycle,
+            read_records[other].sts_cycle);
+      end
+    end
+  end
+  if (met == 0) tb_error("the first seal copy of generation 4 met no open page read");
+
+  // the end of RESUME after the last status
+  $display("[%0d] last beat of any read in cycle %0d, last status %0d, RESUME_DONE %0d", cycle,
+           last_beat, last_status, done_at);
+  if (last_status <= last_beat + PASS2_VERDICT + PASS2_END)
+    tb_error("the last status came too soon to outlast the verdicts");
+  if (done_at <= last_status || done_at > last_status + 3)
+    tb_error(
+        $sformatf(
+        "RESUME_DONE in cycle %0d, the last status was taken in cycle %0d", done_at, last_status));
 endtask

@@ -131,6 +131,8 @@ end
 // of it at the decoder input and a long codeword ahead of it in the decoder,
 // and a page read from its pick through its status. The channel model adds
 // two cycles to its read time, one to start the read and one for its status.
+// A pass 2 that ends in a fall-back is counted to the command of the next
+// generation's first seal copy, which adds that copy's command latency.
 localparam int PASS2_COMMAND = 3;
 localparam int PASS2_STATUS = CHANNELS + 3;
 localparam int PASS2_WALK_STEP = 4;
@@ -139,14 +141,25 @@ localparam int PASS2_SLOT_WAIT = 128;
 localparam int PASS2_END = 10;
 localparam int FLASH_READ_EXTRA = 2;
 
-function automatic longint unsigned pass2_bound(int trailers, int pages, int read_time);
+function automatic longint unsigned pass2_bound(int trailers, int pages, int read_time,
+                                                bit to_seal_copy = 0);
   longint unsigned trailer;
   longint unsigned page;
   trailer = PASS2_WALK_STEP + PASS2_COMMAND + read_time + 2 * CODEWORD_BEATS +
       2 * TRAILER_BEATS + PASS2_VERDICT + PASS2_SLOT_WAIT;
   page = PASS2_COMMAND + read_time + 2 * PAGE_BEATS + PASS2_STATUS;
-  return longint'(trailers) * trailer + longint'(pages) * page + PASS2_VERDICT + PASS2_END;
+  return longint'(trailers) * trailer + longint'(pages) * page + PASS2_VERDICT + PASS2_END +
+      (to_seal_copy ? PASS2_COMMAND : 0);
 endfunction
+
+// Cycle of the last RESUME_DONE pulse in the event log, 0 when there is none
+task automatic resume_done_cycle(output longint unsigned done_at);
+  log_record_t seen[$];
+  drain_log(seen);
+  done_at = 0;
+  foreach (seen[index])
+    if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+endtask
 
 function automatic resume_cfg_t resume_config();
   return
@@ -514,23 +527,38 @@ task automatic test_resume_unplaced();
   resume_and_check(scan, 1);
 endtask
 
-// Flash reads at the ports, with the cycle in which their status was taken
+// Flash reads at the ports, with the cycles of their last beat and of the
+// status taken
 
 typedef struct {
   bit [26:0]       addr;
   bit              trailer;
   longint unsigned cmd_cycle;
+  longint unsigned last_beat_cycle;
   longint unsigned sts_cycle;
 } read_record_t;
 
 read_record_t read_records[$];
 int read_record_open[int];
+int read_record_beats[MAX_CHANNELS][$];
 bit read_record_on;
+
+function automatic void start_read_records();
+  read_records.delete();
+  read_record_open.delete();
+  for (int chan = 0; chan < MAX_CHANNELS; chan++) read_record_beats[chan].delete();
+  read_record_on = 1;
+endfunction
 
 always @(posedge clk) begin
   if (read_record_on && rst_n) begin
     for (int chan = 0; chan < CHANNELS; chan++) begin
       int key;
+
+      // a channel returns read data in command order
+      if (fr_tvalid[chan] && fr_tready[chan] && fr_tlast[chan] &&
+          read_record_beats[chan].size() != 0)
+        read_records[read_record_beats[chan].pop_front()].last_beat_cycle = cycle;
       if (fc_sts_valid[chan] && fc_sts_ready[chan]) begin
         key = chan * 256 + int'(fc_sts[chan].tag);
         if (read_record_open.exists(key)) begin
@@ -541,9 +569,10 @@ always @(posedge clk) begin
       if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
         key = chan * 256 + int'(fc_cmd[chan].tag);
         read_record_open[key] = read_records.size();
+        read_record_beats[chan].push_back(read_records.size());
         read_records.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
                                             fc_cmd[chan].page),
-                                 fc_cmd[chan].op == FOP_READ_TRAILER, cycle, 0});
+                                 fc_cmd[chan].op == FOP_READ_TRAILER, cycle, 0, 0});
       end
     end
   end
@@ -610,9 +639,7 @@ task automatic test_resume_read_order();
     int full;
     label = (run == 0) ? "read status fail set" : "second RESUME without a reset";
     flash_read_fail_pct = (run == 0) ? 100 : 0;
-    read_records.delete();
-    read_record_open.delete();
-    read_record_on = 1;
+    start_read_records();
     resume_and_check(scan, 1);
     read_record_on = 0;
     behind = trailers_behind_pages(label);

@@ -252,6 +252,9 @@ package psb_tb_pkg;
   // Percentage of read statuses returned with the fail bit set, which
   // resume must ignore
   int flash_read_fail_pct = 0;
+  // Cycles a read's status is held back after its last beat, which also
+  // holds the statuses queued behind it on that channel
+  int flash_read_status_hold = 0;
   int flash_dies = 4;
   bit [15:0] flash_chan_enable = 16'hFFFF;
   bit flash_check_pool = 1;
