@@ -17,7 +17,7 @@ MODELS     :=
 
 # Tests that still fail on main and are listed in the README's known issues.
 # They run in `make test` and report, but do not fail it.
-KNOWN_FAIL ?= top-large_first_tie
+KNOWN_FAIL ?= top-large_first_tie top-large_slow_status
 
 .PHONY: all lint elab test model unit-tests top-tests known-issues clean
 all: lint elab test

@@ -597,9 +597,16 @@ Pass 2 reads on both decoders
      - Each pass 2 is bounded on its own, with its own reads. The pass of G
        ends at the command of G - 1's first seal copy, with an end term of
        V + 10 + C, and the seal check is not counted.
-     - None. No test checks a pass 2 that ends in a fall-back against its
-       bound.
-     - partly
+     - top ``large_fallback_bound``. The seal of generation 5 passes and
+       one of its pages fails in place, so its pass 2 ends in a fall-back
+       to generation 4, whose first seal copy fails. At the ports the pass
+       of generation 5 took 64,499 cycles against its bound of 145,444 (47
+       trailer reads and 23 pages), and that of generation 4 took 46,787
+       against 128,129 (47 trailer reads and 19 pages). The 8,871 cycles
+       of the seal check between them are not counted. When the seal of
+       generation 5 fails instead, generation 4 has the only pass 2, and
+       it took 46,784 cycles against 128,129
+     - passes
    * - 56
      - A verdict does not wait for the read's status, so with a slow status
        a trailer read of pass 1 or a page read of pass 2 is still open when
@@ -611,8 +618,18 @@ Pass 2 reads on both decoders
        is stated not to wait for the status, a fall-back's seal copy can
        meet an open page read, and a RESUME with a result, like a stop, ends
        only once every status is in.
-     - None. No test holds a status back past the verdict of its read and
-       checks these claims.
+     - top ``large_slow_status``, the same layout with every read status
+       held 2,000 cycles past its last beat. At the ports, each of the 6
+       trailer reads of pass 1 that moves to a free die is commanded
+       before the status of the read before it, and the first seal copy
+       of generation 4 is commanded while a page read of generation 5
+       still waits 1,889 cycles for its status. No read is beside a seal
+       copy between its command and its last beat, and ``RESUME_DONE``
+       pulses 3 cycles after the last status. The test fails on two RTL
+       assertions that reject what this case allows. ``a_open_matches`` in
+       ``psb_resume_fetch`` fails from about 120 cycles after the last beat
+       of each page read until its status, and ``a_seal_alone`` in
+       ``psb_resume`` fails when that seal copy meets the open page read
      - partly
    * - 57
      - A page read counted as open from its pick, but resume sees it open

@@ -1126,21 +1126,24 @@ endfunction
 
 // Generation 4 comes first in the scan, behind a block that holds a failing
 // copy of its seal, and generation 5 follows. Page 3 of generation 5 fails
-// in place, so its pass 2 runs to the end and resume falls back. Blocks of
-// eight pages spread both dumps over several channels.
+// in place, so its pass 2 runs to the end and resume falls back, or with
+// seal_fails its seal fails and resume falls back with no pass 2 of
+// generation 5. Blocks of eight pages spread both dumps over several
+// channels.
 localparam int FALLBACK_PAGES_PER_BLOCK = 8;
 localparam int FALLBACK_COPY_CHAN = 8;
 localparam int FALLBACK_COPY_BLOCK = 620;
 localparam int FALLBACK_BAD_PAGE = 3;
 
 task automatic fallback_layout(output model_dump newer, output model_dump older,
-                               output int trailers);
+                               output int trailers, input bit seal_fails = 0);
   model_cfg_t older_cfg;
   model_entry_t entries[$];
   scan_block_t newer_blocks[$];
   scan_block_t older_blocks[$];
   bit [26:0] newer_where[int];
   bit [26:0] older_where[int];
+  int damaged;
 
   default_config();
   pages_per_block = FALLBACK_PAGES_PER_BLOCK;
@@ -1166,7 +1169,8 @@ task automatic fallback_layout(output model_dump newer, output model_dump older,
   preload_dump(older, older_blocks, older_where);
   preload_dump(newer, newer_blocks, newer_where);
   void'(place_copy_at(older_where[older.n], FALLBACK_COPY_CHAN, FALLBACK_COPY_BLOCK, 0, 2, 40));
-  damage(newer_where[FALLBACK_BAD_PAGE], 5, 40);
+  damaged = seal_fails ? newer.n : FALLBACK_BAD_PAGE;
+  damage(newer_where[damaged], 5, 40);
 
   scan.delete();
   scan.push_back('{FALLBACK_COPY_CHAN, 3, FALLBACK_COPY_BLOCK});
@@ -1190,7 +1194,8 @@ endtask
 
 // Resume of the fall-back layout with the reads recorded at the ports, split
 // into its pass 2 runs
-task automatic fallback_resume(output pass2_run_t runs[$], output longint unsigned done_at);
+task automatic fallback_resume(output pass2_run_t runs[$], output longint unsigned done_at,
+                               input int passes = 2);
   restart_for_resume(scan);
   resume_done_cycle(done_at);
   start_read_records();
@@ -1199,14 +1204,16 @@ task automatic fallback_resume(output pass2_run_t runs[$], output longint unsign
   resume_done_cycle(done_at);
   split_pass2(runs);
   if (done_at == 0) tb_error("no RESUME_DONE in the event log");
-  if (runs.size() != 2)
-    tb_error($sformatf("%0d pass 2 runs at the ports, the fall-back gives 2", runs.size()));
+  if (runs.size() != passes)
+    tb_error($sformatf("%0d pass 2 runs at the ports, the fall-back gives %0d", runs.size(), passes
+             ));
 endtask
 
 // A pass 2 that ends in a fall-back, and the pass 2 after it, each within
 // its own bound. The first is counted to the command of generation 4's
 // first seal copy and the second to RESUME_DONE, and the seal check between
-// them, with its failing copy, is not counted.
+// them, with its failing copy, is not counted. When the seal of generation 5
+// fails instead, only generation 4 has a pass 2, with the usual bound.
 task automatic test_large_fallback_bound();
   model_dump newer;
   model_dump older;
@@ -1214,48 +1221,63 @@ task automatic test_large_fallback_bound();
   pass2_run_t runs[$];
   longint unsigned done_at;
 
-  fallback_layout(newer, older, trailers);
-  fallback_resume(runs, done_at);
-  if (runs.size() != 2) return;
+  for (int layout = 0; layout < 2; layout++) begin
+    int passes;
+    string failing;
+    passes  = (layout == 0) ? 2 : 1;
+    failing = "page 3";
+    if (layout == 1) failing = "the seal";
+    fallback_layout(newer, older, trailers, layout == 1);
+    fallback_resume(runs, done_at, passes);
+    if (runs.size() != passes) continue;
 
-  for (int run = 0; run < 2; run++) begin
-    longint unsigned ends;
-    longint unsigned window;
-    longint unsigned bound;
-    int pages;
-    ends  = (run == 0) ? runs[0].seal_copy_cycle : done_at;
-    pages = (run == 0) ? newer.n : older.n;
-    if (run == 1 && runs[1].seal_copy_cycle != 0)
-      tb_error("a seal copy was read after the pass 2 of generation 4");
-    if (ends <= runs[run].first_trailer) begin
-      tb_error($sformatf(
-               "pass 2 of generation %0d starts in cycle %0d and ends in cycle %0d",
-               5 - run,
-               runs[run].first_trailer,
-               ends
-               ));
-      continue;
+    foreach (runs[run]) begin
+      longint unsigned ends;
+      longint unsigned window;
+      longint unsigned bound;
+      bit [31:0] generation;
+      bit last;
+      int pages;
+      last = run == passes - 1;
+      generation = (passes == 2 && run == 0) ? 5 : 4;
+      pages = (generation == 5) ? newer.n : older.n;
+      ends = last ? done_at : runs[run].seal_copy_cycle;
+      if (last && runs[run].seal_copy_cycle != 0)
+        tb_error("a seal copy was read after the pass 2 of generation 4");
+      if (ends <= runs[run].first_trailer) begin
+        tb_error($sformatf(
+                 "pass 2 of generation %0d starts in cycle %0d and ends in cycle %0d",
+                 generation,
+                 runs[run].first_trailer,
+                 ends
+                 ));
+        continue;
+      end
+      if (runs[run].trailers != trailers || runs[run].pages != pages)
+        tb_error($sformatf(
+                 "pass 2 of generation %0d read %0d trailers and %0d pages in full, the layout gives %0d and %0d",
+                 generation,
+                 runs[run].trailers,
+                 runs[run].pages,
+                 trailers,
+                 pages
+                 ));
+      window = ends - runs[run].first_trailer;
+      bound  = pass2_bound(trailers, pages, flash_read_time + FLASH_READ_EXTRA, !last);
+      $display(
+          "[%0d] %s fails, pass 2 of generation %0d: %0d cycles at the ports from cycle %0d for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
+          cycle, failing, generation, window, runs[run].first_trailer, trailers, pages, bound,
+          real'(window) / real'(bound));
+      if (window > bound)
+        tb_error($sformatf("pass 2 of generation %0d took longer than its bound", generation));
     end
-    if (runs[run].trailers != trailers || runs[run].pages != pages)
-      tb_error($sformatf(
-               "pass 2 of generation %0d read %0d trailers and %0d pages in full, the layout gives %0d and %0d",
-               5 - run,
-               runs[run].trailers,
-               runs[run].pages,
-               trailers,
-               pages
-               ));
-    window = ends - runs[run].first_trailer;
-    bound  = pass2_bound(trailers, pages, flash_read_time + FLASH_READ_EXTRA, run == 0);
-    $display(
-        "[%0d] pass 2 of generation %0d: %0d cycles at the ports from cycle %0d for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
-        cycle, 5 - run, window, runs[run].first_trailer, trailers, pages, bound,
-        real'(window) / real'(bound));
-    if (window > bound)
-      tb_error($sformatf("pass 2 of generation %0d took longer than its bound", 5 - run));
+    if (passes == 2)
+      $display(
+          "[%0d] seal check of generation 4 between the passes: %0d cycles, uncounted",
+          cycle,
+          runs[1].first_trailer - runs[0].seal_copy_cycle
+      );
   end
-  $display("[%0d] seal check of generation 4 between the passes: %0d cycles, uncounted", cycle,
-           runs[1].first_trailer - runs[0].seal_copy_cycle);
 endtask
 
 // Every read status held back far past the verdict of its read. The next

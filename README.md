@@ -488,6 +488,7 @@ and the whole run takes 81 minutes at a peak of 7.2 GB.
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout | of the 17 layout blocks, `psb_bchdec_syn`, `psb_bchenc`, `psb_bchdec_bm`, `psb_fq_done`, `psb_fq_die`, `psb_seq`, `psb_pwrmon` and `psb_fence` pass. `psb_bchdec_chien` routes clean but misses BC hold by 4.4 ps at `o_res_mask[30]`, an output that comes straight from a flop, because the routed wires took back more than the 20 ps margin that hold repair left on estimated parasitics (`psb_fq_die` missed the same way by 1.2 ps and passes with a margin of 40 ps, which the Chien block has not been run with). `psb_regs` routes clean but misses BC hold by 4.3 ps at its own clock latency on a path from `i_rst_n` through one gate to `o_cmd_valid`. `psb_rdma` stopped in clock tree synthesis, where hold repair on the flops loaded from its inputs reached the flow's buffer limit. `psb_wcq` ran out of memory in detailed routing at 40%, and at 55% the hold buffers after global routing could not be placed between its RAM macros. `psb_bchdec` and `psb_fq` wait for the blocks they take as macros, and `psb_fq_place`, `psb_resume` and `psb_ckpt` have not been run with the unit clock, so `make pnr` fails (Layout) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48 |
-| Review cases 55 to 58 and 60 only partly tested | these state rules of resume's pass 2 that a review of its bound found unclear: each pass 2 of a fall-back bounded on its own, a verdict that does not wait for its read's status, the cycles in which a page read counts as open, the read time R when channels differ, and a trailer read on another die of the walk's channel waiting behind a page. The text is fixed, but no test checks a fall-back pass, a slow status or the other-die case against it (`doc/design_review.rst`) |
+| Review cases 57, 58 and 60 only partly tested | these state rules of resume's pass 2 that a review of its bound found unclear: the cycles in which a page read counts as open, the read time R when channels differ, and a trailer read on another die of the walk's channel waiting behind a page. The text is fixed, but no test checks the other-die case against it (`doc/design_review.rst`) |
+| `top-large_slow_status` fails (review case 56) | with every read status held 2,000 cycles past its last beat, the result, the scan reads, the seal copies and the end of RESUME are as the specification says at the ports, but two RTL assertions reject what it allows. `a_open_matches` in `psb_resume_fetch` fails from about 120 cycles after the last beat of each page read until its status, and `a_seal_alone` in `psb_resume` fails when the fall-back's first seal copy meets a page read whose status is still due |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
