@@ -131,7 +131,7 @@ end
 // of it at the decoder input and a long codeword ahead of it in the decoder,
 // and a page read from its pick through its status. The channel model adds
 // two cycles to its read time, one to start the read and one for its status.
-// A pass 2 that ends in a fall-back is counted to the command of the next
+// A pass 2 that ends in a fall-back is counted to the command of the older
 // generation's first seal copy, which adds that copy's command latency.
 localparam int PASS2_COMMAND = 3;
 localparam int PASS2_STATUS = CHANNELS + 3;
