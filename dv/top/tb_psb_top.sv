@@ -695,7 +695,9 @@ module tb_psb_top;
       "resume_read_order",
       "budget_journal_early",
       "budget_repeat_drain",
-      "full_chain"
+      "full_chain",
+      "large_fallback_bound",
+      "large_slow_status"
   };
 
 `ifdef PSB_NETLIST
@@ -808,5 +810,7 @@ module tb_psb_top;
   `PSB_TEST(budget_journal_early)
   `PSB_TEST(budget_repeat_drain)
   `PSB_TEST(full_chain)
+  `PSB_TEST(large_fallback_bound)
+  `PSB_TEST(large_slow_status)
 
 endmodule
