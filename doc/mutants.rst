@@ -319,21 +319,20 @@ row applied and the module renamed ``psb_resume_fetch_m34``. The miter
 (``m34_miter.sv``) drives the design and the mutant from the same free
 inputs and asserts every output equal. It also asserts that the mutant's
 state is the design's state renumbered, where the slot registers are
-``valid_r``, ``issued_r``, ``streaming_r``, ``addr_r``, ``seq_r``, ``type_r``
-and ``crc_r``:
+``valid_r``, ``issued_r``, ``addr_r``, ``seq_r``, ``type_r`` and ``crc_r``:
 
 ==================================================================== ===================
 Design state                                                         Mutant state
 ==================================================================== ===================
 slot s of each slot register                                         slot (s + 1) mod 8
 ``open_slot_r`` of each decoder, each entry of ``g_lane[*].u_slots`` value plus 1, mod 8
-``open_r``, ``offer_r``, the FIFO pointers and counts                equal
+``open_r``, ``open_chan_r``, ``offer_r``, the FIFO pointers, counts equal
 ==================================================================== ===================
 
 No input is constrained, not even the reset. The first cycle is assumed to
 start from a related pair of states, with every register of the design free,
-including the slot contents, ``open_slot_r`` and the FIFO storage, which have
-no reset. The renumbering is one to one, so each start of either module has
+including the slot contents, ``open_slot_r``, ``open_chan_r`` and the FIFO
+storage, which have no reset. The renumbering is one to one, so each start of either module has
 exactly one related start of the other, and the two give the same outputs
 for every input sequence, with or without a reset in the first cycle. The
 design's own assertions are left out (``SYNTHESIS`` is defined), because free

@@ -503,10 +503,11 @@ module psb_resume
   assert property (p_one_scan_verdict)
   else $error("psb_resume scan verdicts or seal writes from two decoders at once");
 
-  // a seal copy never meets a page read on a decoder
+  // A seal copy never meets a page read that still has its verdict to come.
+  // After a fall-back, page reads of G can still wait for their status.
   property p_seal_alone;
     @(posedge i_clk) disable iff (!i_rst_n) scan_accept && !scan_rreq.trailer_only |->
-        page_issue == '0 && open == '0;
+        page_issue == '0 && (open == '0 || fetch_empty);
   endproperty
   a_seal_alone :
   assert property (p_seal_alone)

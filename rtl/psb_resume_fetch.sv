@@ -60,8 +60,6 @@ module psb_resume_fetch
   logic        [ FETCH_SLOTS-1:0]                   valid_nxt;
   logic        [ FETCH_SLOTS-1:0]                   issued_r;
   logic        [ FETCH_SLOTS-1:0]                   issued_nxt;
-  logic        [ FETCH_SLOTS-1:0]                   streaming_r;
-  logic        [ FETCH_SLOTS-1:0]                   streaming_nxt;
   flash_addr_t [ FETCH_SLOTS-1:0]                   addr_r;
   logic        [ FETCH_SLOTS-1:0][       SEQ_W-1:0] seq_r;
   logic        [ FETCH_SLOTS-1:0][             7:0] type_r;
@@ -78,6 +76,7 @@ module psb_resume_fetch
   logic        [    DECODERS-1:0]                   open_r;
   logic        [    DECODERS-1:0]                   open_nxt;
   logic        [    DECODERS-1:0][FETCH_SLOT_W-1:0] open_slot_r;
+  logic        [    DECODERS-1:0][      CHAN_W-1:0] open_chan_r;
   logic        [    DECODERS-1:0]                   lane_push_ready;
   logic        [    DECODERS-1:0]                   can_take;
   logic        [  DECODER_IW-1:0]                   free_dec;
@@ -98,12 +97,15 @@ module psb_resume_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             good;
 
-  // Slot picks, from registered state only
+  // Slot picks, from registered state only. A channel is busy while a
+  // decoder's page read on it is open. That is tracked by decoder and not by
+  // slot, because a verdict can free its slot before fq has taken the read's
+  // status, and the slot can take a new page meanwhile.
   always_comb begin
     for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
       chan_busy[slot] = 1'b0;
-      for (int other = 0; other < FETCH_SLOTS; other++) begin
-        if (streaming_r[other] && addr_r[other].chan == addr_r[slot].chan) begin
+      for (int decoder = 0; decoder < DECODERS; decoder++) begin
+        if (open_r[decoder] && open_chan_r[decoder] == addr_r[slot].chan) begin
           chan_busy[slot] = 1'b1;
         end
       end
@@ -206,20 +208,12 @@ module psb_resume_fetch
   // Slot and decoder state. A picked page is open from the pick, so its
   // channel and decoder are taken before the offer is seen.
   always_comb begin
-    valid_nxt     = valid_r;
-    issued_nxt    = issued_r;
-    streaming_nxt = streaming_r;
-    open_nxt      = open_r;
-    for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      if (i_page_done[decoder]) begin
-        open_nxt[decoder] = 1'b0;
-        streaming_nxt[open_slot_r[decoder]] = 1'b0;
-      end
-    end
+    valid_nxt  = valid_r;
+    issued_nxt = issued_r;
+    open_nxt   = open_r & ~i_page_done;
     if (pick) begin
-      issued_nxt[first]    = 1'b1;
-      streaming_nxt[first] = 1'b1;
-      open_nxt[free_dec]   = 1'b1;
+      issued_nxt[first]  = 1'b1;
+      open_nxt[free_dec] = 1'b1;
     end
     if (res_take) begin
       valid_nxt[done_slot]  = 1'b0;
@@ -244,23 +238,24 @@ module psb_resume_fetch
       type_r[free_slot] <= i_push_type;
       crc_r[free_slot]  <= i_push_crc;
     end
-    if (pick) open_slot_r[free_dec] <= first;
+    if (pick) begin
+      open_slot_r[free_dec] <= first;
+      open_chan_r[free_dec] <= addr_r[first].chan;
+    end
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      issued_r    <= '0;
-      streaming_r <= '0;
-      open_r      <= '0;
-      offer_r     <= '0;
+      valid_r  <= '0;
+      issued_r <= '0;
+      open_r   <= '0;
+      offer_r  <= '0;
     end else begin
-      valid_r     <= valid_nxt;
-      issued_r    <= issued_nxt;
-      streaming_r <= streaming_nxt;
-      open_r      <= open_nxt;
-      offer_r     <= offer_nxt;
+      valid_r  <= valid_nxt;
+      issued_r <= issued_nxt;
+      open_r   <= open_nxt;
+      offer_r  <= offer_nxt;
     end
   end
 
@@ -327,17 +322,15 @@ module psb_resume_fetch
   assert property (p_one_copy)
   else $error("psb_resume_fetch page %0d pushed while a copy is pending", i_push_seq);
 
-  // page reads open: one a decoder, one a channel
-  property p_open_matches;
-    @(posedge i_clk) disable iff (!i_rst_n) $countones(
-        streaming_r
-    ) == $countones(
-        open_r
-    ) && (streaming_r & ~issued_r) == '0;
-  endproperty
-  a_open_matches :
-  assert property (p_open_matches)
-  else $error("psb_resume_fetch open page reads and streaming slots disagree");
+  // page reads open: one a channel
+  for (genvar decoder = 1; decoder < DECODERS; decoder++) begin : g_sva_open
+    for (genvar other = 0; other < decoder; other++) begin : g_other
+      a_open_channels :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          open_r[decoder] && open_r[other] |-> open_chan_r[decoder] != open_chan_r[other])
+      else $error("psb_resume_fetch two page reads open on channel %0d", open_chan_r[decoder]);
+    end
+  end
 
   property p_one_read_a_channel;
     @(posedge i_clk) disable iff (!i_rst_n) pick |-> !chan_busy[first];

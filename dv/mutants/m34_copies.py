@@ -30,13 +30,13 @@ FETCH_PORTS = """\
 
     output logic [FETCH_SLOTS-1:0] o_state_valid,
     output logic [FETCH_SLOTS-1:0] o_state_issued,
-    output logic [FETCH_SLOTS-1:0] o_state_streaming,
     output flash_addr_t [FETCH_SLOTS-1:0] o_state_addr,
     output logic [FETCH_SLOTS-1:0][SEQ_W-1:0] o_state_seq,
     output logic [FETCH_SLOTS-1:0][7:0] o_state_type,
     output logic [FETCH_SLOTS-1:0][31:0] o_state_crc,
     output logic [DECODERS-1:0] o_state_open,
     output logic [DECODERS-1:0][FETCH_SLOT_W-1:0] o_state_open_slot,
+    output logic [DECODERS-1:0][CHAN_W-1:0] o_state_open_chan,
     output logic [DECODERS-1:0] o_state_offer,
     output logic [DECODERS-1:0][1:0][FETCH_SLOT_W-1:0] o_state_lane_slots,
     output logic [DECODERS-1:0] o_state_lane_head,
@@ -48,13 +48,13 @@ FETCH_PORTS = """\
 FETCH_STATE = """\
   assign o_state_valid     = valid_r;
   assign o_state_issued    = issued_r;
-  assign o_state_streaming = streaming_r;
   assign o_state_addr      = addr_r;
   assign o_state_seq       = seq_r;
   assign o_state_type      = type_r;
   assign o_state_crc       = crc_r;
   assign o_state_open      = open_r;
   assign o_state_open_slot = open_slot_r;
+  assign o_state_open_chan = open_chan_r;
   assign o_state_offer     = offer_r;
 
 endmodule

@@ -48,13 +48,13 @@ module psb_resume_fetch_m34_miter
   typedef struct packed {
     logic [FETCH_SLOTS-1:0]                     valid;
     logic [FETCH_SLOTS-1:0]                     issued;
-    logic [FETCH_SLOTS-1:0]                     streaming;
     flash_addr_t [FETCH_SLOTS-1:0]              addr;
     logic [FETCH_SLOTS-1:0][SEQ_W-1:0]          seq;
     logic [FETCH_SLOTS-1:0][7:0]                page_type;
     logic [FETCH_SLOTS-1:0][31:0]               crc;
     logic [DECODERS-1:0]                        open;
     logic [DECODERS-1:0][FETCH_SLOT_W-1:0]      open_slot;
+    logic [DECODERS-1:0][CHAN_W-1:0]            open_chan;
     logic [DECODERS-1:0]                        offer;
     logic [DECODERS-1:0][1:0][FETCH_SLOT_W-1:0] lane_slots;
     logic [DECODERS-1:0]                        lane_head;
@@ -105,13 +105,13 @@ module psb_resume_fetch_m34_miter
       .o_chunk_fails     (design_out.chunk_fails),
       .o_state_valid     (design_state.valid),
       .o_state_issued    (design_state.issued),
-      .o_state_streaming (design_state.streaming),
       .o_state_addr      (design_state.addr),
       .o_state_seq       (design_state.seq),
       .o_state_type      (design_state.page_type),
       .o_state_crc       (design_state.crc),
       .o_state_open      (design_state.open),
       .o_state_open_slot (design_state.open_slot),
+      .o_state_open_chan (design_state.open_chan),
       .o_state_offer     (design_state.offer),
       .o_state_lane_slots(design_state.lane_slots),
       .o_state_lane_head (design_state.lane_head),
@@ -156,13 +156,13 @@ module psb_resume_fetch_m34_miter
       .o_chunk_fails     (mutant_out.chunk_fails),
       .o_state_valid     (mutant_state.valid),
       .o_state_issued    (mutant_state.issued),
-      .o_state_streaming (mutant_state.streaming),
       .o_state_addr      (mutant_state.addr),
       .o_state_seq       (mutant_state.seq),
       .o_state_type      (mutant_state.page_type),
       .o_state_crc       (mutant_state.crc),
       .o_state_open      (mutant_state.open),
       .o_state_open_slot (mutant_state.open_slot),
+      .o_state_open_chan (mutant_state.open_chan),
       .o_state_offer     (mutant_state.offer),
       .o_state_lane_slots(mutant_state.lane_slots),
       .o_state_lane_head (mutant_state.lane_head),
@@ -177,7 +177,6 @@ module psb_resume_fetch_m34_miter
     for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
       renumbered.valid[(slot+1)%FETCH_SLOTS]     = design_state.valid[slot];
       renumbered.issued[(slot+1)%FETCH_SLOTS]    = design_state.issued[slot];
-      renumbered.streaming[(slot+1)%FETCH_SLOTS] = design_state.streaming[slot];
       renumbered.addr[(slot+1)%FETCH_SLOTS]      = design_state.addr[slot];
       renumbered.seq[(slot+1)%FETCH_SLOTS]       = design_state.seq[slot];
       renumbered.page_type[(slot+1)%FETCH_SLOTS] = design_state.page_type[slot];
@@ -192,7 +191,7 @@ module psb_resume_fetch_m34_miter
   end
 
   // Start from any pair of related states. The registers without a reset
-  // (slot contents, open_slot_r, FIFO storage) are left free in both copies,
+  // (slot contents, open_slot_r, open_chan_r, FIFO storage) are left free in both copies,
   // and every design start has exactly one related mutant start.
   logic started = 1'b0;
 

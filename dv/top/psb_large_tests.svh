@@ -1410,6 +1410,30 @@ task automatic test_large_slow_status();
   end
   if (met == 0) tb_error("the first seal copy of generation 4 met no open page read");
 
+  // A verdict frees its slot before the status, but the channel stays taken
+  // until then, so the next page read of that channel is commanded only
+  // after the status of the one before
+  pairs = 0;
+  foreach (read_records[index]) begin
+    read_record_t page;
+    page = read_records[index];
+    if (page.trailer || holds_seal(page.addr)) continue;
+    for (int next = index + 1; next < read_records.size(); next++) begin
+      if (read_records[next].trailer || holds_seal(read_records[next].addr) ||
+          read_records[next].addr[26:23] != page.addr[26:23])
+        continue;
+      pairs++;
+      if (read_records[next].cmd_cycle <= page.sts_cycle)
+        tb_error($sformatf(
+                 "page read of %s commanded in cycle %0d, the page read of %s on its channel had its status in %0d",
+                 addr_text(read_records[next].addr), read_records[next].cmd_cycle,
+                 addr_text(page.addr), page.sts_cycle));
+      break;
+    end
+  end
+  $display("[%0d] %0d page reads followed another on its channel", cycle, pairs);
+  if (pairs == 0) tb_error("no two page reads on one channel");
+
   // the end of RESUME after the last status
   $display("[%0d] last beat of any read in cycle %0d, last status %0d, RESUME_DONE %0d", cycle,
            last_beat, last_status, done_at);
