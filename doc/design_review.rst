@@ -624,10 +624,18 @@ Pass 2 reads on both decoders
        its command at the earliest, through the second cycle after fq takes
        its status at the channel port. A scan read is offered in the cycle
        after the walk requests it, at least two cycles before its command.
-     - ``a_scan_decoder`` in ``psb_resume`` checks the choice against the
-       reads open in the cycle before the offer. No test checks the edges
-       at the ports.
-     - partly
+     - top ``large_resume_decoder_edges`` (a dump on one channel, read in
+       full a page at a time while the walk reads empty blocks on another
+       channel with a longer read time. The decoder that each pass 2 trailer
+       read takes, as its beats show beside a page read's beats, must match
+       the page reads open three cycles before its command. Runs at other
+       read times of the walk's channel and other start phases put the
+       choice in the last cycle a page read is open, in the first cycle
+       after it closed and in the first cycle the next page read is open),
+       and ``a_scan_decoder`` in ``psb_resume`` inside the block. fq sends
+       one command a cycle, scan reads first, so a trailer read chosen in
+       the cycle of a pick is commanded one cycle ahead of that page read
+     - passes
    * - 58
      - The bound used one read time R where channels or read types differ,
        and had the status handshake the wrong way round.
@@ -635,9 +643,12 @@ Pass 2 reads on both decoders
      - R is the largest read time of the channels the pass reads, for both
        read types, and the channel offers each status as soon as its read
        time allows.
-     - None. Every channel of the model has the same read time in
-       ``large_resume_deep_blocks``.
-     - partly
+     - top ``large_resume_read_times`` (a dump of 42 pages in blocks of 16
+       on three channels that read in 42, 242 and 642 cycles at the ports.
+       Pass 2 took 141,224 cycles against the bound of 269,881 with the
+       largest read time) and ``large_resume_decoder_edges`` (two channels
+       with different read times in every run)
+     - passes
    * - 59
      - The example's 16 trailer reads hold only with 16 pages per block,
        and the text did not say that pass 2 ends a block at its first erased
@@ -657,8 +668,15 @@ Pass 2 reads on both decoders
      - low
      - Both cases are stated. The bound is unchanged, because the page's
        own charge covers the wait.
-     - None for another die. The same die is row 38.
-     - partly
+     - top ``large_resume_lapse_die`` (pages in blocks of four on the four
+       dies of one channel, behind four pages on another channel, so the
+       eight fetch slots fill and the walk waits. Three page reads are
+       commanded with the walk on their channel, and each time the
+       walk's next trailer read, on another die of that channel, is
+       commanded before the page's last beat and gets its beats after it.
+       The result is the model's, and pass 2 took 71,942 cycles against its
+       bound of 113,601). The same die is row 38
+     - passes
 
 Budgets and generations
 -----------------------

@@ -328,8 +328,11 @@ module psb_flash_bfm
             end
           end
           FOP_READ_PAGE, FOP_READ_TRAILER: begin
+            int read_time;
+            read_time = flash_chan_read_time.exists(CHAN) ? flash_chan_read_time[CHAN] :
+                flash_read_time;
             reads.push_back('{addr, i_cmd.tag, i_cmd.op == FOP_READ_TRAILER,
-                            longint'(cycle) + flash_read_time});
+                            longint'(cycle) + read_time});
             reads_issued++;
             if (i_cmd.op == FOP_READ_PAGE) full_reads_issued++;
           end

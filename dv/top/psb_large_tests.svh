@@ -992,6 +992,31 @@ task automatic test_large_first_tie();
   if (ties == 0) tb_error("no setup made both lanes ask in the cycle ARVALID first rose");
 endtask
 
+// Pass 2 at the ports, from its first trailer read commanded to the
+// RESUME_DONE pulse, against its bound for the read time given. The event
+// log must be emptied before the RESUME.
+task automatic check_pass2_bound(string label, int trailers, int pages, int read_time);
+  log_record_t seen[$];
+  longint unsigned done_at;
+  longint unsigned window;
+  longint unsigned bound;
+  drain_log(seen);
+  done_at = 0;
+  foreach (seen[index])
+    if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+  if (done_at == 0 || pass2_first_trailer == 0 || done_at < pass2_first_trailer) begin
+    tb_error($sformatf("%s: pass 2 window not found at the ports, first trailer %0d, RESUME_DONE %0d",
+                       label, pass2_first_trailer, done_at));
+    return;
+  end
+  window = done_at - pass2_first_trailer;
+  bound  = pass2_bound(trailers, pages, read_time);
+  $display("[%0d] %s: pass 2 took %0d cycles at the ports (%0d inside) for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
+           cycle, label, window, pass2_cycles, trailers, pages, bound,
+           real'(window) / real'(bound));
+  if (window > bound) tb_error($sformatf("%s: pass 2 took longer than its bound", label));
+endtask
+
 // Pass 2 over a dump of 42 pages preloaded into blocks of many pages: two
 // blocks of 24 on two channels, so the fetch slots hold the pages of one die
 // at a time and the second decoder has little to do, then one block of 48 on
@@ -1005,10 +1030,7 @@ task automatic test_large_resume_deep_blocks();
   scan_block_t blocks[$];
   bit [26:0] where[int];
   int trailers;
-  longint unsigned bound;
   log_record_t seen[$];
-  longint unsigned done_at;
-  longint unsigned window;
 
   default_config();
   cfg.generation = 21;
@@ -1038,17 +1060,6 @@ task automatic test_large_resume_deep_blocks();
     drain_log(seen);
     large_resume(scan, 1, 0);
 
-    // the window at the ports, from the first trailer read of pass 2 to
-    // the RESUME_DONE pulse
-    drain_log(seen);
-    done_at = 0;
-    foreach (seen[index])
-      if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
-    if (done_at == 0 || pass2_first_trailer == 0 || done_at < pass2_first_trailer)
-      tb_error($sformatf("pass 2 window not found at the ports, first trailer %0d, RESUME_DONE %0d",
-                         pass2_first_trailer, done_at));
-    window = done_at - pass2_first_trailer;
-
     // every page up to the seal, and the erased page after it
     trailers = dump.n + 2;
     if (pass2_trailer_reads != trailers || pass2_full_reads != dump.n)
@@ -1059,10 +1070,564 @@ task automatic test_large_resume_deep_blocks();
                trailers,
                dump.n
                ));
-    bound = pass2_bound(trailers, dump.n, flash_read_time + FLASH_READ_EXTRA);
-    $display("[%0d] %0d blocks: pass 2 took %0d cycles at the ports (%0d inside) for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
-             cycle, blocks.size(), window, pass2_cycles, trailers, dump.n, bound,
-             real'(window) / real'(bound));
-    if (window > bound) tb_error("pass 2 took longer than its bound");
+    check_pass2_bound($sformatf("%0d blocks", blocks.size()), trailers, dump.n,
+                      flash_read_time + FLASH_READ_EXTRA);
   end
+endtask
+
+// Flash reads at the ports with the cycles of their beats
+
+typedef struct {
+  bit [26:0]       addr;
+  bit              full;
+  longint unsigned command;
+  longint unsigned first_valid;
+  longint unsigned status_valid;
+  longint unsigned status;
+} port_read_t;
+
+port_read_t port_reads[$];
+longint unsigned port_beats[int][$];
+int port_beat_wait[MAX_CHANNELS][$];
+int port_status_wait[int];
+bit port_watch_on;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
+    port_status_wait.delete();
+  end else if (port_watch_on) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      int index;
+      int key;
+      if (fr_tvalid[chan] && port_beat_wait[chan].size() != 0) begin
+        index = port_beat_wait[chan][0];
+        if (port_reads[index].first_valid == 0) port_reads[index].first_valid = cycle;
+        if (fr_tready[chan]) begin
+          port_beats[index].push_back(cycle);
+          if (fr_tlast[chan]) void'(port_beat_wait[chan].pop_front());
+        end
+      end
+      key = chan * 256 + int'(fc_sts[chan].tag);
+      if (fc_sts_valid[chan] && port_status_wait.exists(key)) begin
+        index = port_status_wait[key];
+        if (port_reads[index].status_valid == 0) port_reads[index].status_valid = cycle;
+        if (fc_sts_ready[chan]) begin
+          port_reads[index].status = cycle;
+          port_status_wait.delete(key);
+        end
+      end
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
+        index = port_reads.size();
+        port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
+                                          fc_cmd[chan].page),
+                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0});
+        port_beat_wait[chan].push_back(index);
+        port_status_wait[chan*256+int'(fc_cmd[chan].tag)] = index;
+      end
+    end
+  end
+end
+
+function automatic void clear_port_reads();
+  port_reads.delete();
+  port_beats.delete();
+endfunction
+
+function automatic longint unsigned first_beat(int read);
+  return port_beats.exists(read) && port_beats[read].size() != 0 ? port_beats[read][0] : 0;
+endfunction
+
+function automatic longint unsigned last_beat(int read);
+  return port_beats.exists(read) && port_beats[read].size() != 0 ?
+      port_beats[read][port_beats[read].size()-1] : 0;
+endfunction
+
+// Read time of a channel as the pass 2 bound counts it, from the command to
+// the first beat and from the last beat to the status offered. The fastest
+// read of the channel is the one that did not queue behind another.
+function automatic int port_read_time(int chan);
+  int fastest;
+  fastest = 0;
+  foreach (port_reads[index]) begin
+    int taken;
+    if (port_reads[index].addr[26:23] != chan || port_reads[index].status_valid == 0) continue;
+    taken = int'(port_reads[index].first_valid - port_reads[index].command) +
+        int'(port_reads[index].status_valid - last_beat(index));
+    if (fastest == 0 || taken < fastest) fastest = taken;
+  end
+  return fastest;
+endfunction
+
+// The largest read time of the channels read from the cycle given on
+function automatic int largest_read_time(longint unsigned from);
+  int largest;
+  bit seen[int];
+  largest = 0;
+  foreach (port_reads[index])
+    if (port_reads[index].command >= from) seen[int'(port_reads[index].addr[26:23])] = 1;
+  foreach (seen[chan]) if (port_read_time(chan) > largest) largest = port_read_time(chan);
+  return largest;
+endfunction
+
+// Whether a trailer read went into the decoder of a page read, as their
+// beats show: 1 when the page read's beats stop for the whole trailer
+// codeword, 0 when they go on beside it, -1 when the two do not meet
+function automatic int shares_decoder(int trailer, int page);
+  longint unsigned first;
+  longint unsigned last;
+  first = first_beat(trailer);
+  last  = last_beat(trailer);
+  if (first == 0 || first_beat(page) == 0) return -1;
+  if (first_beat(page) < first && last_beat(page) > last) begin
+    foreach (port_beats[page][beat])
+    if (port_beats[page][beat] > first && port_beats[page][beat] < last) return 0;
+    return 1;
+  end
+  if (port_reads[page].first_valid < first && first_beat(page) > last) return 1;
+  return -1;
+endfunction
+
+// Decoder choice at the edges of a page read
+
+localparam int EDGE_PAGE_CHAN = 2;
+localparam int EDGE_WALK_CHAN = 9;
+localparam int EDGE_WALK_READ_TIME = 200;
+localparam int EDGE_WALK_SHORTEST = 100;
+localparam int EDGE_WALK_LONGEST = 300;
+localparam int EDGE_EMPTY_BLOCKS = 120;
+localparam int EDGE_RUNS = 8;
+
+// Whether a trailer read's walk request is known at the ports. fq sends a
+// scan read ahead of the page reads, so it is commanded three cycles after
+// its request unless its die was still busy.
+function automatic bit request_known(int read);
+  foreach (port_reads[other]) begin
+    if (other == read || port_reads[other].command >= port_reads[read].command) continue;
+    if (port_reads[other].addr[26:21] == port_reads[read].addr[26:21] &&
+        (port_reads[other].status == 0 || port_reads[other].status + 8 > port_reads[read].command))
+      return 0;
+  end
+  return 1;
+endfunction
+
+// Earliest and latest cycle in which a page read can have become open, as
+// the ports show. It opens two cycles before its command, or earlier when
+// fq sent another command in the cycle before or its die was busy. It opens
+// after the last beat of its own trailer read, and no earlier than three
+// cycles after the page read before it on its channel closed.
+function automatic void open_bounds(int page, output longint unsigned earliest,
+                                    output longint unsigned latest);
+  latest   = port_reads[page].command - 2;
+  earliest = latest;
+  foreach (port_reads[other]) begin
+    if (other == page || port_reads[other].command >= port_reads[page].command) continue;
+    if (port_reads[other].command == port_reads[page].command - 1) earliest = 0;
+    if (port_reads[other].addr[26:21] == port_reads[page].addr[26:21] &&
+        (port_reads[other].status == 0 || port_reads[other].status + 8 > port_reads[page].command))
+      earliest = 0;
+  end
+  foreach (port_reads[other]) begin
+    if (other == page || port_reads[other].command >= port_reads[page].command) continue;
+    if (!port_reads[other].full && port_reads[other].addr == port_reads[page].addr &&
+        last_beat(other) + 1 > earliest)
+      earliest = last_beat(other) + 1;
+    if (port_reads[other].full && port_reads[other].addr[26:23] == port_reads[page].addr[26:23] &&
+        port_reads[other].status != 0 && port_reads[other].status + 4 > earliest)
+      earliest = port_reads[other].status + 4;
+  end
+endfunction
+
+// Check the decoder of every pass 2 trailer read against the rule. Its
+// choice is made in the cycle of its walk request, three cycles before its
+// command, from the page reads open then. A page read is open through the
+// second cycle after its status. All page reads of this dump sit on one
+// channel, so they go one at a time to decoder 0, and a trailer read goes to
+// decoder 1 exactly when one is open. The beats show the decoder: a page
+// read's beats stop for the whole trailer codeword when both go into one
+// decoder.
+task automatic check_edge_decoders(longint unsigned from, ref int hits[string]);
+  int pages[$];
+  int trailers[$];
+  int checked;
+  checked = 0;
+  foreach (port_reads[index]) begin
+    if (port_reads[index].command < from) continue;
+    if (port_reads[index].full) pages.push_back(index);
+    else trailers.push_back(index);
+  end
+
+  // one page read at a time on its channel
+  for (int k = 1; k < pages.size(); k++) begin
+    if (port_reads[pages[k]].command < port_reads[pages[k-1]].status + 6)
+      tb_error($sformatf(
+               "page read of %s commanded in cycle %0d, the one before took its status in %0d",
+               addr_text(port_reads[pages[k]].addr),
+               port_reads[pages[k]].command,
+               port_reads[pages[k-1]].status
+               ));
+  end
+  foreach (pages[k])
+    $display("- page read of %s: command %0d, beats %0d to %0d, status %0d",
+             addr_text(port_reads[pages[k]].addr), port_reads[pages[k]].command,
+             first_beat(pages[k]), last_beat(pages[k]), port_reads[pages[k]].status);
+
+  foreach (trailers[t]) begin
+    int trailer;
+    longint unsigned choice;
+    int open;
+    bit unsure;
+    int predicted;
+    int observed;
+    string corner;
+    trailer = trailers[t];
+    choice = port_reads[trailer].command - 3;
+    open = -1;
+    unsure = !request_known(trailer);
+    corner = "";
+    foreach (pages[k]) begin
+      longint unsigned earliest;
+      longint unsigned latest;
+      longint unsigned closed;
+      open_bounds(pages[k], earliest, latest);
+      closed = port_reads[pages[k]].status == 0 ? '1 : port_reads[pages[k]].status + 2;
+      if (choice >= latest && choice <= closed) open = pages[k];
+      else if (choice >= earliest && choice < latest) unsure = 1;
+      if (choice == closed) corner = "in the last cycle a page read is open";
+      if (choice == closed + 1) corner = "in the first cycle after a page read closed";
+      if (choice == latest && earliest == latest)
+        corner = "in the first cycle a page read is open";
+    end
+    predicted = (open >= 0) ? 1 : 0;
+    observed  = -1;
+    foreach (pages[k]) begin
+      int shared;
+      shared = shares_decoder(trailer, pages[k]);
+      if (shared >= 0 && observed < 0) observed = shared ? 0 : 1;
+    end
+    $display("- trailer read of %s: command %0d, beats %0d to %0d, status %0d, decoder %0d by the rule, %0d by the beats%s",
+             addr_text(port_reads[trailer].addr), port_reads[trailer].command,
+             first_beat(trailer), last_beat(trailer), port_reads[trailer].status, predicted,
+             observed, unsure ? ", request not known" : "");
+    if (unsure || observed < 0) continue;
+    checked++;
+    if (predicted != observed)
+      tb_error($sformatf(
+               "trailer read of %s commanded in cycle %0d went to decoder %0d, the page reads open in cycle %0d give decoder %0d",
+               addr_text(port_reads[trailer].addr),
+               port_reads[trailer].command,
+               observed,
+               choice,
+               predicted
+               ));
+    if (corner == "") continue;
+    hits[corner] = hits.exists(corner) ? hits[corner] + 1 : 1;
+    $display("[%0d] trailer read of %s commanded in cycle %0d, chosen %s: decoder %0d", cycle,
+             addr_text(port_reads[trailer].addr), port_reads[trailer].command, corner, observed);
+  end
+  $display("[%0d] %0d pass 2 trailer reads checked against the rule", cycle, checked);
+endtask
+
+// Cycles of one run of the edge dump, counted from its RESUME
+typedef struct {
+  longint signed page_status_valid;
+  longint signed statuses[$];
+  longint signed trailers[$];
+} edge_times_t;
+
+// One RESUME of the edge dump with the walk's channel at the read time
+// given. fq takes the status of a channel only in every CHANNELS-th cycle,
+// so the RESUME starts phase cycles after a multiple of CHANNELS, which moves
+// the page statuses against the trailer reads.
+task automatic edge_run(int walk_read_time, int phase, ref int hits[string],
+                        ref edge_times_t times);
+  log_record_t seen[$];
+  longint unsigned start;
+  bit first_page;
+  flash_chan_read_time[EDGE_WALK_CHAN] = walk_read_time;
+  clear_port_reads();
+  port_watch_on = 1;
+  drain_log(seen);
+  while (cycle % CHANNELS != phase) @(posedge clk);
+  start = cycle;
+  large_resume(scan, 1, 0);
+  port_watch_on = 0;
+  $display("[%0d] walk channel read time %0d, RESUME in phase %0d", cycle, walk_read_time, phase);
+  check_edge_decoders(pass2_first_trailer, hits);
+  check_pass2_bound($sformatf("walk channel read time %0d", walk_read_time), pass2_trailer_reads,
+                    pass2_full_reads, largest_read_time(pass2_first_trailer));
+  times.statuses.delete();
+  times.trailers.delete();
+  first_page = 1;
+  foreach (port_reads[index]) begin
+    if (port_reads[index].command < pass2_first_trailer) continue;
+    if (port_reads[index].full) begin
+      if (first_page) times.page_status_valid = longint'(port_reads[index].status_valid - start);
+      first_page = 0;
+      times.statuses.push_back(longint'(port_reads[index].status - start));
+    end else if (port_reads[index].addr[26:23] == EDGE_WALK_CHAN) begin
+      times.trailers.push_back(longint'(port_reads[index].command - start));
+    end
+  end
+endtask
+
+// Offsets of trailer commands after page statuses for a walk read time
+// changed by change from the first run and a RESUME in phase. Every cycle of
+// read time moves the first page's status and each trailer read by what the
+// first two runs measured, and the status then waits for fq's next visit of
+// its channel. A trailer read commanded 6 cycles after a status waits behind
+// the next page, so the prediction ends there. Bit o - 5 of the result is set
+// for an offset o of 5, 6 or 7 cycles.
+function automatic int edge_offsets(edge_times_t base, edge_times_t shifted, int change,
+                                    int phase);
+  longint signed valid;
+  longint signed status;
+  int found;
+  valid  = base.page_status_valid + change * (shifted.page_status_valid - base.page_status_valid);
+  status = valid;
+  while ((status + phase - base.statuses[0]) % CHANNELS != 0) status++;
+  found = 0;
+  foreach (base.statuses[k]) begin
+    bit stop;
+    stop = 0;
+    for (int j = 0; j < base.trailers.size() && j < shifted.trailers.size(); j++) begin
+      longint signed offset;
+      offset = base.trailers[j] + change * (shifted.trailers[j] - base.trailers[j]) -
+          (status + base.statuses[k] - base.statuses[0]);
+      if (offset >= 5 && offset <= 7) found |= 1 << (offset - 5);
+      if (offset == 6) stop = 1;
+    end
+    if (stop) return found;
+  end
+  return found;
+endfunction
+
+// A dump in two blocks on one channel, with empty blocks on a second channel
+// between them in the scan. The walk reads the empty blocks while the pages
+// of the first block are read in full one at a time. Two runs measure how the
+// walk's trailer reads move with the read time of its channel, and later runs
+// pick read times and start phases that put a trailer command 5, 6 and 7
+// cycles after the status of a page read. Its decoder is then chosen in the
+// last cycle that page read is open, in the first cycle after it closed,
+// which is the pick of the next page read or the cycle before it, and in the
+// first cycle the next page read is open. fq sends one command a cycle, scan
+// reads first, so the ports never show a trailer read and a page read
+// commanded in one cycle.
+task automatic test_large_resume_decoder_edges();
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  bit [26:0] where[int];
+  int hits[string];
+  edge_times_t base;
+  edge_times_t shifted;
+  edge_times_t times;
+  string corners[3];
+  int runs;
+  int missing;
+
+  default_config();
+  cfg.generation = 31;
+  for (int index = 0; index < 16; index++) begin
+    entries.push_back('{index * 17 + 2, index % 4, 64'(index) << 21, index});
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (dump.n + 1 != 2 * FETCH_SLOTS_SEEN)
+    tb_fail($sformatf("the dump has %0d pages, the test needs %0d", dump.n + 1,
+                      2 * FETCH_SLOTS_SEEN));
+  flash_cmd_idle_pct = 0;
+  flash_fr_idle_pct = 0;
+  flash_sts_idle_pct = 0;
+
+  erase_all();
+  pages_per_block = FETCH_SLOTS_SEEN;
+  blocks.push_back('{EDGE_PAGE_CHAN, 0, 300});
+  blocks.push_back('{EDGE_PAGE_CHAN, 1, 301});
+  preload_dump(dump, blocks, where);
+  scan.delete();
+  scan.push_back(blocks[0]);
+  for (int index = 0; index < EDGE_EMPTY_BLOCKS; index++)
+    scan.push_back('{EDGE_WALK_CHAN, index % MAX_DIES, 400 + index});
+  scan.push_back(blocks[1]);
+  restart_for_resume(scan);
+
+  // a trailer command 5, 6 and 7 cycles after a page status
+  corners = '{
+      "in the last cycle a page read is open",
+      "in the first cycle after a page read closed",
+      "in the first cycle a page read is open"
+  };
+  edge_run(EDGE_WALK_READ_TIME, 0, hits, base);
+  edge_run(EDGE_WALK_READ_TIME + 1, 0, hits, shifted);
+  runs = 2;
+  for (int step = 0; step <= 2 * (EDGE_WALK_LONGEST - EDGE_WALK_SHORTEST); step++) begin
+    int change;
+    change = (step % 2 == 0) ? step / 2 : -(step / 2 + 1);
+    if (EDGE_WALK_READ_TIME + change < EDGE_WALK_SHORTEST ||
+        EDGE_WALK_READ_TIME + change > EDGE_WALK_LONGEST)
+      continue;
+    for (int phase = 0; phase < CHANNELS; phase++) begin
+      missing = 0;
+      foreach (corners[offset]) if (!hits.exists(corners[offset])) missing |= 1 << offset;
+      if (missing == 0 || runs >= EDGE_RUNS) break;
+      if ((change == 0 || change == 1) && phase == 0) continue;
+      if ((edge_offsets(base, shifted, change, phase) & missing) == 0) continue;
+      edge_run(EDGE_WALK_READ_TIME + change, phase, hits, times);
+      runs++;
+    end
+    if (missing == 0 || runs >= EDGE_RUNS) break;
+  end
+
+  foreach (corners[offset]) begin
+    $display("large_resume_decoder_edges: trailer reads chosen %s: %0d", corners[offset],
+             hits.exists(corners[offset]) ? hits[corners[offset]] : 0);
+    if (!hits.exists(corners[offset]))
+      tb_error($sformatf("no trailer read chosen %s in %0d runs", corners[offset], runs));
+  end
+endtask
+
+// A dump of 42 pages in blocks of 16 on three channels whose read times
+// differ. Pass 2 is bounded with the largest read time seen at the ports.
+task automatic test_large_resume_read_times();
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  bit [26:0] where[int];
+  log_record_t seen[$];
+  int read_times[int];
+  int largest;
+
+  default_config();
+  cfg.generation = 41;
+  for (int index = 0; index < 120; index++) begin
+    entries.push_back('{index * 13 + 7, index % 4, 64'(index) << 22, index});
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (dump.n + 1 != 42) tb_fail($sformatf("the dump has %0d pages, the test needs 42", dump.n + 1));
+  flash_cmd_idle_pct = 0;
+  flash_fr_idle_pct = 0;
+  flash_sts_idle_pct = 0;
+  read_times[1] = 40;
+  read_times[7] = 640;
+  read_times[13] = 240;
+  foreach (read_times[chan]) flash_chan_read_time[chan] = read_times[chan];
+
+  erase_all();
+  blocks.push_back('{1, 0, 310});
+  blocks.push_back('{7, 2, 311});
+  blocks.push_back('{13, 1, 312});
+  preload_dump(dump, blocks, where);
+  scan = blocks;
+  restart_for_resume(scan);
+  clear_port_reads();
+  port_watch_on = 1;
+  drain_log(seen);
+  large_resume(scan, 1, 0);
+  port_watch_on = 0;
+
+  foreach (read_times[chan]) begin
+    $display("[%0d] channel %0d: read time %0d at the ports", cycle, chan, port_read_time(chan));
+    if (port_read_time(chan) != read_times[chan] + FLASH_READ_EXTRA)
+      tb_error($sformatf("channel %0d reads in %0d cycles at the ports, set to %0d", chan,
+                         port_read_time(chan), read_times[chan] + FLASH_READ_EXTRA));
+  end
+  if (pass2_trailer_reads != dump.n + 2 || pass2_full_reads != dump.n)
+    tb_error($sformatf(
+             "pass 2 read %0d trailers and %0d pages in full, the dump gives %0d and %0d",
+             pass2_trailer_reads,
+             pass2_full_reads,
+             dump.n + 2,
+             dump.n
+             ));
+  largest = largest_read_time(pass2_first_trailer);
+  check_pass2_bound($sformatf("largest read time %0d", largest), pass2_trailer_reads,
+                    pass2_full_reads, largest);
+endtask
+
+// Page reads picked while the walk stood on their channel, each followed by
+// the walk's next trailer read on another die of that channel, commanded
+// before the page's last beat. That trailer read must get its beats only
+// after the page's last beat.
+function automatic int trailers_behind_lapse(longint unsigned from);
+  int found;
+  found = 0;
+  foreach (port_reads[page]) begin
+    int ahead;
+    int following;
+    if (!port_reads[page].full || port_reads[page].command < from) continue;
+    ahead = -1;
+    following  = -1;
+    foreach (port_reads[index]) begin
+      if (port_reads[index].full || port_reads[index].command < from) continue;
+      if (port_reads[index].command < port_reads[page].command) ahead = index;
+      if (port_reads[index].command > port_reads[page].command && following < 0) following = index;
+    end
+    if (ahead < 0 || following < 0) continue;
+    if (port_reads[ahead].addr[26:23] != port_reads[page].addr[26:23] ||
+        port_reads[following].addr[26:23] != port_reads[page].addr[26:23] ||
+        port_reads[following].addr[22:21] == port_reads[page].addr[22:21] ||
+        port_reads[following].command > last_beat(page))
+      continue;
+    found++;
+    $display("[%0d] page read of %s commanded in cycle %0d with the walk on its channel, beats %0d to %0d: trailer read of %s commanded in cycle %0d, beats %0d to %0d",
+             cycle, addr_text(port_reads[page].addr), port_reads[page].command, first_beat(page),
+             last_beat(page), addr_text(port_reads[following].addr), port_reads[following].command,
+             first_beat(following), last_beat(following));
+    if (first_beat(following) <= last_beat(page))
+      tb_error($sformatf("trailer read of %s got a beat before the last beat of the page ahead",
+                         addr_text(port_reads[following].addr)));
+  end
+  return found;
+endfunction
+
+// Pages 0 to 3 on one channel and the rest in blocks of four on the dies of
+// a second channel. Pages of the first block are picked once the walk moves
+// to the second channel. The walk fills the eight fetch slots with the pages
+// of die 0 and waits in die 1, and in that lapse a page of die 0 is picked.
+// The verdict of a page of the first channel frees a slot, and the walk's
+// next trailer read on die 1 is commanded while that page is still read.
+task automatic test_large_resume_lapse_die();
+  model_entry_t entries[$];
+  model_dump dump;
+  scan_block_t blocks[$];
+  bit [26:0] where[int];
+  log_record_t seen[$];
+  int behind;
+
+  default_config();
+  cfg.generation = 51;
+  for (int index = 0; index < 40; index++) begin
+    entries.push_back('{index * 19 + 4, index % 4, 64'(index) << 23, index});
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
+  if (dump.n + 1 < 10 || dump.n + 1 > 24)
+    tb_fail($sformatf("the dump has %0d pages, the test needs 10 to 24", dump.n + 1));
+  flash_cmd_idle_pct = 0;
+  flash_fr_idle_pct = 0;
+  flash_sts_idle_pct = 0;
+
+  erase_all();
+  pages_per_block = 4;
+  blocks.push_back('{6, 0, 320});
+  for (int die = 0; die < MAX_DIES; die++) blocks.push_back('{10, die, 321 + die});
+  blocks.push_back('{12, 0, 325});
+  preload_dump(dump, blocks, where);
+  scan = blocks;
+  restart_for_resume(scan);
+  clear_port_reads();
+  port_watch_on = 1;
+  drain_log(seen);
+  large_resume(scan, 1, 0);
+  port_watch_on = 0;
+
+  behind = trailers_behind_lapse(pass2_first_trailer);
+  $display("[%0d] %0d trailer reads on another die waited behind a page picked in a lapse", cycle,
+           behind);
+  if (behind == 0)
+    tb_error("no trailer read on another die of the walk's channel waited behind a lapse page");
+  if (pass2_full_reads != dump.n)
+    tb_error($sformatf("pass 2 read %0d pages in full, the dump gives %0d", pass2_full_reads,
+                       dump.n));
+  check_pass2_bound("lapse", pass2_trailer_reads, pass2_full_reads,
+                    largest_read_time(pass2_first_trailer));
 endtask

@@ -245,6 +245,8 @@ package psb_tb_pkg;
   int flash_prog_time = 3000;
   int flash_prog_jitter = 200;
   int flash_read_time = 40;
+  // Channels whose read time differs from flash_read_time
+  int flash_chan_read_time[int];
   int flash_cmd_idle_pct = 20;
   int flash_fw_idle_pct = 5;
   int flash_fr_idle_pct = 5;

@@ -668,6 +668,9 @@ module tb_psb_top;
       "large_resume_stop",
       "large_resume_reset",
       "large_resume_deep_blocks",
+      "large_resume_decoder_edges",
+      "large_resume_read_times",
+      "large_resume_lapse_die",
       "health",
       "health_fault",
       "health_reset",
@@ -779,6 +782,9 @@ module tb_psb_top;
   `PSB_TEST(large_resume_stop)
   `PSB_TEST(large_resume_reset)
   `PSB_TEST(large_resume_deep_blocks)
+  `PSB_TEST(large_resume_decoder_edges)
+  `PSB_TEST(large_resume_read_times)
+  `PSB_TEST(large_resume_lapse_die)
   `PSB_TEST(health)
   `PSB_TEST(health_fault)
   `PSB_TEST(health_reset)

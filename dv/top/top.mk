@@ -27,7 +27,8 @@ TOP_RESUME_TESTS := resume_basic resume_damage resume_fallback resume_no_dump re
 TOP_FAULT_TESTS := regs_cases repeat_dump min_pool order_cases
 TOP_CHAIN_TESTS := repeat_cases repeat_cut tag_pages repeat_chain repeat_recharged generation_wrap
 TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_errors large_reset_dump \
-	large_read_turns large_resume_copies large_resume_stop large_resume_reset large_resume_deep_blocks
+	large_read_turns large_resume_copies large_resume_stop large_resume_reset large_resume_deep_blocks \
+	large_resume_decoder_edges large_resume_read_times large_resume_lapse_die
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
@@ -176,6 +177,15 @@ top-large_resume_reset: $(TOP_BUILD)/large/Vtb_psb_top
 
 top-large_resume_deep_blocks: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_resume_deep_blocks,large,83,+timeout=2000000)
+
+top-large_resume_decoder_edges: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_resume_decoder_edges,large,84,+timeout=30000000)
+
+top-large_resume_read_times: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_resume_read_times,large,85,+timeout=3000000)
+
+top-large_resume_lapse_die: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_resume_lapse_die,large,86,+timeout=3000000)
 
 top-resume_basic: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,resume_basic,small,22,+timeout=2000000)
