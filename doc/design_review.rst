@@ -628,10 +628,11 @@ Pass 2 reads on both decoders
        full a page at a time while the walk reads empty blocks on another
        channel with a longer read time. The decoder that each pass 2 trailer
        read takes, as its beats show beside a page read's beats, must match
-       the page reads open three cycles before its command. Runs at other
-       read times of the walk's channel and other start phases put the
-       choice in the last cycle a page read is open, in the first cycle
-       after it closed and in the first cycle the next page read is open),
+       the page reads open three cycles before its command. The test picks
+       start phases, and read times of the walk's channel where needed,
+       that put the choice in the last cycle a page read is open (decoder
+       1), in the first cycle after it closed (decoder 0) and in the first
+       cycle the next page read is open (decoder 1). Five RESUMEs take 24 s),
        and ``a_scan_decoder`` in ``psb_resume`` inside the block. fq sends
        one command a cycle, scan reads first, so a trailer read chosen in
        the cycle of a pick is commanded one cycle ahead of that page read
