@@ -632,7 +632,7 @@ Pass 2 reads on both decoders
        start phases, and read times of the walk's channel where needed,
        that put the choice in the last cycle a page read is open (decoder
        1), in the first cycle after it closed (decoder 0) and in the first
-       cycle the next page read is open (decoder 1). Five RESUMEs take 24 s),
+       cycle the next page read is open (decoder 1), in five RESUMEs),
        and ``a_scan_decoder`` in ``psb_resume`` inside the block. fq sends
        one command a cycle, scan reads first, so a trailer read chosen in
        the cycle of a pick is commanded one cycle ahead of that page read
