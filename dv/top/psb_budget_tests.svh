@@ -39,6 +39,7 @@ function automatic void budget_history_reset();
   budget_modes.push_back('{cycle, int'(top_mode)});
   budget_shed_open.push_back('{cycle, int'(shed_req & ~shed_ack)});
   budget_lanes.push_back('{cycle, budget_lanes_last});
+  journal_reads_reset();
 endfunction
 
 function automatic int budget_value_at(ref budget_change_t list[$], input longint unsigned at);
@@ -680,11 +681,81 @@ endtask
 
 // Journal
 
-// Eight journal pages, one bitmap page and two tag pages. The journal
-// pages issued before the expiry come from the seal, and the bitmap and
-// tag pages must follow them.
+// Reads of the journal tail at the DRAM port, by journal page: the cycles
+// of their AR transfers and of their last R beats. A read is outstanding
+// from the cycle after its AR transfer through the cycle of its last beat.
+longint unsigned journal_asked_at[int][$];
+longint unsigned journal_done_at[int][$];
+int journal_lane_pages[MAX_LANES][$];
+
+function automatic void journal_reads_reset();
+  journal_asked_at.delete();
+  journal_done_at.delete();
+  for (int lane = 0; lane < MAX_LANES; lane++) journal_lane_pages[lane].delete();
+endfunction
+
+// Journal page of a DRAM address, or -1 outside the dumped tail
+function automatic int journal_page_at(bit [39:0] addr);
+  bit [31:0] start;
+  bit [31:0] length;
+  bit truncated;
+  longint unsigned offset;
+  if (cfg.journal_size == 0 || addr < cfg.journal_base ||
+      addr >= cfg.journal_base + 40'(cfg.journal_size))
+    return -1;
+  psb_model::journal_tail(cfg, start, length, truncated);
+  offset = (longint'(addr - cfg.journal_base) + cfg.journal_size - start) % cfg.journal_size;
+  if (offset >= length) return -1;
+  return int'(offset / PAYLOAD_BYTES);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int lane = 0; lane < MAX_LANES; lane++) journal_lane_pages[lane].delete();
+  end else begin
+    if (axi_rvalid && axi_rready && axi_rlast && axi_rid < MAX_LANES &&
+        journal_lane_pages[axi_rid].size() != 0) begin
+      int page;
+      page = journal_lane_pages[axi_rid].pop_front();
+      if (page >= 0) journal_done_at[page].push_back(cycle);
+    end
+    if (axi_arvalid && axi_arready && axi_arid < MAX_LANES) begin
+      int page;
+      page = journal_page_at(axi_araddr);
+      journal_lane_pages[axi_arid].push_back(page);
+      if (page >= 0) journal_asked_at[page].push_back(cycle);
+    end
+  end
+end
+
+// Reads of a journal page outstanding in cycle at
+function automatic int journal_open_reads(int page, longint unsigned at);
+  int open;
+  open = 0;
+  if (journal_asked_at.exists(page))
+    foreach (journal_asked_at[page][index]) if (journal_asked_at[page][index] < at) open++;
+  if (journal_done_at.exists(page))
+    foreach (journal_done_at[page][index]) if (journal_done_at[page][index] < at) open--;
+  return open;
+endfunction
+
+// Bursts of a journal page requested up to and including cycle at
+function automatic int journal_asked_by(int page, longint unsigned at);
+  int asked;
+  asked = 0;
+  if (journal_asked_at.exists(page))
+    foreach (journal_asked_at[page][index]) if (journal_asked_at[page][index] <= at) asked++;
+  return asked;
+endfunction
+
+// Eight journal pages unless the caller moves the tail, then the bitmap
+// and tag pages. The journal pages issued before the expiry come from the
+// seal, and the bitmap and tag pages must follow them.
 task automatic journal_budget_run(string label, bit [31:0] generation, int budget, int want,
-                                  bit resume, output longint unsigned length, output int issued);
+                                  bit resume, output longint unsigned length, output int issued,
+                                  input bit [31:0] journal_start = 32'h0000_1000,
+                                  input bit [31:0] journal_end = 32'h0002_1000,
+                                  input bit [31:0] journal_size = 32'h0004_0000);
   irq_target_t targets[$];
   model_entry_t entries[$];
   model_dump dump;
@@ -700,9 +771,9 @@ task automatic journal_budget_run(string label, bit [31:0] generation, int budge
   dump_knobs();
   default_config();
   cfg.generation = generation;
-  cfg.journal_size = 32'h0004_0000;
-  cfg.journal_start = 32'h0000_1000;
-  cfg.journal_end = 32'h0002_1000;
+  cfg.journal_size = journal_size;
+  cfg.journal_start = journal_start;
+  cfg.journal_end = journal_end;
   pages = psb_model::journal_pages_of(cfg);
   budget_bring_up(0);
   if (budget != 0) u_apb.write(REG_JOURNAL_BUDGET, budget);
@@ -818,6 +889,126 @@ task automatic test_budget_journal_early();
                "%s: the log is not FAULT, JOURNAL_TIMEOUT and JOURNAL_TRUNC with one stamp, SEALED",
                label));
   end
+endtask
+
+// The JOURNAL budget runs out while a journal page is being read from
+// DRAM. A run without expiry gives the cycles of the reads, and the budget
+// of the second run expires halfway through the requests of target_page.
+// The pages issued before the expiry are dumped whole and no later one is
+// read, the seal marks the journal truncated, and the log holds FAULT,
+// JOURNAL_TIMEOUT and JOURNAL_TRUNC with one stamp, and SEALED.
+task automatic journal_read_cut_run(string label, bit [31:0] generation, int target_page,
+                                    bit [31:0] journal_start, bit [31:0] journal_end);
+  localparam bit [31:0] RING = 32'h0008_0000;
+  int expected[] = '{EV_FAULT, EV_JOURNAL_TIMEOUT, EV_JOURNAL_TRUNC, EV_SEALED};
+  longint unsigned natural;
+  longint unsigned length;
+  longint unsigned journal_at;
+  longint unsigned first_ask;
+  longint unsigned last_ask;
+  longint unsigned cut;
+  bit [31:0] start;
+  bit [31:0] tail;
+  bit by_size;
+  beat_t seal[];
+  int budget;
+  int issued;
+  int pages;
+  int reading;
+  int advancing;
+  bit in_order;
+
+  // Long DRAM latency keeps reads outstanding between the requests of a page
+  dram_latency_min = 200;
+  dram_latency_max = 300;
+
+  // Reference run
+  journal_budget_run({label, " without expiry"}, generation, 0, 0, 0, natural, issued,
+                     journal_start, journal_end, RING);
+  pages = psb_model::journal_pages_of(cfg);
+  journal_at = budget_entered(MODE_JOURNAL);
+  if (target_page >= pages - 2 || !journal_asked_at.exists(target_page) ||
+      journal_asked_at[target_page].size() != PAYLOAD_BYTES / BURST_BYTES)
+    tb_fail($sformatf("%s: journal page %0d of %0d was not read whole without expiry", label,
+                      target_page, pages));
+  first_ask = journal_asked_at[target_page][0];
+  last_ask = journal_asked_at[target_page][$];
+  budget = int'((first_ask + last_ask) / 2 - journal_at);
+  $display("[%0d] %s: journal page %0d requested in cycles %0d to %0d of a %0d-cycle JOURNAL",
+           cycle, label, target_page, first_ask - journal_at, last_ask - journal_at, natural);
+
+  // Expiry in the middle of that page
+  journal_budget_run(label, generation + 1, budget, 1, 1, length, issued, journal_start,
+                     journal_end, RING);
+  cut = budget_entered(MODE_JOURNAL) + longint'(budget);
+  psb_model::journal_tail(cfg, start, tail, by_size);
+
+  // The cut must land while a page still has bursts to request and reads
+  // outstanding, with journal pages left to issue
+  reading = 0;
+  advancing = 0;
+  for (int page = 0; page < pages; page++) begin
+    int open;
+    int asked;
+    int bursts;
+    open = journal_open_reads(page, cut);
+    asked = journal_asked_by(page, cut);
+    bursts = (int'(tail) - page * PAYLOAD_BYTES + BURST_BYTES - 1) / BURST_BYTES;
+    if (bursts > PAYLOAD_BYTES / BURST_BYTES) bursts = PAYLOAD_BYTES / BURST_BYTES;
+    if (open > 0) begin
+      $display("[%0d] %s: in cycle %0d of JOURNAL page %0d has %0d reads outstanding, %0d of %0d %s",
+               cycle, label, budget, page, open, asked, bursts, "bursts requested");
+      reading++;
+      if (asked < bursts) advancing++;
+      if (page >= issued)
+        tb_error($sformatf("%s: page %0d was being read at the expiry, the seal has %0d journal pages",
+                           label, page, issued));
+    end
+
+    // Every issued page is read whole and no other is read
+    if (page < issued && (!journal_asked_at.exists(page) || !journal_done_at.exists(page) ||
+                          journal_asked_at[page].size() != bursts ||
+                          journal_done_at[page].size() != bursts))
+      tb_error($sformatf("%s: journal page %0d is in the seal but was not read whole", label,
+                         page));
+    if (page >= issued && journal_asked_at.exists(page))
+      tb_error($sformatf("%s: journal page %0d was read but is not in the seal", label, page));
+  end
+  if (reading == 0 || advancing == 0)
+    tb_error($sformatf("%s: no journal page was being read in cycle %0d of JOURNAL", label,
+                       budget));
+  if (issued >= pages)
+    tb_error($sformatf("%s: the expiry left no journal page out (%0d of %0d)", label, issued,
+                       pages));
+
+  // Seal and log
+  if (!budget_seal(generation + 1, seal)) tb_fail($sformatf("%s: no seal on flash", label));
+  if (!payload_word(seal, 1) [32] || payload_word(seal, 2) [31:0] != 32'(issued * PAYLOAD_BYTES))
+    tb_error($sformatf("%s: seal words 1 and 2 %h %h, expected the journal truncated at %0d bytes",
+                       label, payload_word(seal, 1), payload_word(seal, 2),
+                       issued * PAYLOAD_BYTES));
+  in_order = irq_seen_last.size() == expected.size();
+  foreach (irq_seen_last[index]) begin
+    if (index < expected.size() && irq_seen_last[index].code != expected[index]) in_order = 0;
+  end
+  if (in_order && irq_seen_last[1].stamp != irq_seen_last[2].stamp) in_order = 0;
+  if (!in_order)
+    tb_error($sformatf(
+             "%s: the log is not FAULT, JOURNAL_TIMEOUT and JOURNAL_TRUNC with one stamp, SEALED",
+             label));
+endtask
+
+// A journal page can be issued well before its first read, so the tail is
+// long enough for the cut to leave pages out. Sixteen pages on one lane,
+// cut in the fifth.
+task automatic test_budget_journal_read();
+  journal_read_cut_run("JOURNAL cut in a page read", 550, 4, 32'h0000_1000, 32'h0004_1000);
+endtask
+
+// Twenty-four pages over both lanes, the tail wrapping after the fifth,
+// cut in the seventh
+task automatic test_large_budget_journal_read();
+  journal_read_cut_run("large JOURNAL cut in a page read", 560, 6, 32'h0006_C000, 32'h0004_C000);
 endtask
 
 // Seal

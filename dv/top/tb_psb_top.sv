@@ -693,7 +693,9 @@ module tb_psb_top;
       "large_first_tie",
       "resume_read_order",
       "budget_journal_early",
-      "budget_repeat_drain"
+      "budget_repeat_drain",
+      "budget_journal_read",
+      "large_budget_journal_read"
   };
 
 `ifdef PSB_NETLIST
@@ -805,5 +807,7 @@ module tb_psb_top;
   `PSB_TEST(resume_read_order)
   `PSB_TEST(budget_journal_early)
   `PSB_TEST(budget_repeat_drain)
+  `PSB_TEST(budget_journal_read)
+  `PSB_TEST(large_budget_journal_read)
 
 endmodule

@@ -388,3 +388,13 @@ TOP_TESTS += top-budget_repeat_drain
 
 top-budget_repeat_drain: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,budget_repeat_drain,small,80,+timeout=8000000)
+
+# JOURNAL budgets that run out while a journal page is read from DRAM
+TOP_TESTS += top-budget_journal_read top-large_budget_journal_read
+.PHONY: top-budget_journal_read top-large_budget_journal_read
+
+top-budget_journal_read: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_read,small,84,+timeout=6000000)
+
+top-large_budget_journal_read: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_budget_journal_read,large,85,+timeout=8000000)
