@@ -111,11 +111,12 @@ writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
-* ``psb_ckpt_journal``: the journal cut while the journal reader is
-  advancing. ``top-budget_journal_read`` and
-  ``top-large_budget_journal_read`` now let the JOURNAL budget expire while
-  a journal page is being read from DRAM, but they were added after the
-  merged run above and are not in its figures.
+* ``psb_ckpt_journal``: the journal cut still never arrives while the
+  journal reader is advancing. ``top-budget_journal_read`` and
+  ``top-large_budget_journal_read`` let the JOURNAL budget expire while a
+  journal page is being read from DRAM, with reads of it outstanding and
+  bursts of it still to request, but a merged run with them gave the same
+  figures as above.
 * ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
   entry naming a channel or die the build lacks, a trailer with a bad header,
   a wait for the list grant, and the clamp of ``PAGES_PER_BLOCK``, which the
