@@ -1011,6 +1011,58 @@ task automatic test_large_budget_journal_read();
   journal_read_cut_run("large JOURNAL cut in a page read", 560, 6, 32'h0006_C000, 32'h0004_C000);
 endtask
 
+// The JOURNAL budget runs out in the cycles around the issue of one journal
+// page. With fixed DRAM latency, no backpressure and the same entries, the
+// runs are the same cycle for cycle up to the expiry, so a search over the
+// budget finds the first one whose dump holds that page. The budget one
+// below it expires in the cycle the page would have been issued.
+task automatic test_budget_journal_issue();
+  localparam int PAGE = 10;
+  localparam bit [31:0] RING = 32'h0008_0000;
+  longint unsigned natural;
+  longint unsigned length;
+  bit [31:0] generation;
+  int low;
+  int high;
+  int first;
+  int issued;
+
+  backpressure(0);
+  flash_prog_jitter = 0;
+  dram_latency_min = 200;
+  dram_latency_max = 200;
+  budget_entry_source = "journal issue";
+  generation = 700;
+  journal_budget_run("JOURNAL issue without expiry", generation, 0, 0, 0, natural, issued,
+                     32'h0000_1000, 32'h0004_1000, RING);
+
+  // Smallest budget that leaves the page in
+  low  = 1;
+  high = int'(natural);
+  while (low < high) begin
+    int middle;
+    middle = (low + high) / 2;
+    generation++;
+    journal_budget_run($sformatf("JOURNAL issue search, budget %0d", middle), generation, middle,
+                       1, 0, length, issued, 32'h0000_1000, 32'h0004_1000, RING);
+    if (issued > PAGE) high = middle;
+    else low = middle + 1;
+  end
+  first = low;
+  $display("[%0d] JOURNAL issue: journal page %0d is in the dump from a budget of %0d on", cycle,
+           PAGE, first);
+
+  // Budgets around the issue, the one below it checked through resume too
+  for (int budget = first - 2; budget <= first + 2; budget++) begin
+    generation++;
+    journal_budget_run($sformatf("JOURNAL issue, budget %0d", budget), generation, budget, 1,
+                       budget == first - 1, length, issued, 32'h0000_1000, 32'h0004_1000, RING);
+    if ((budget == first - 1 && issued > PAGE) || (budget == first && issued <= PAGE))
+      tb_error($sformatf("JOURNAL issue: a budget of %0d leaves %0d journal pages, the runs differ",
+                         budget, issued));
+  end
+endtask
+
 // Seal
 
 // The budget runs out while SEAL waits for the pages before the seal, or

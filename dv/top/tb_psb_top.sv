@@ -695,7 +695,8 @@ module tb_psb_top;
       "budget_journal_early",
       "budget_repeat_drain",
       "budget_journal_read",
-      "large_budget_journal_read"
+      "large_budget_journal_read",
+      "budget_journal_issue"
   };
 
 `ifdef PSB_NETLIST
@@ -809,5 +810,6 @@ module tb_psb_top;
   `PSB_TEST(budget_repeat_drain)
   `PSB_TEST(budget_journal_read)
   `PSB_TEST(large_budget_journal_read)
+  `PSB_TEST(budget_journal_issue)
 
 endmodule

@@ -398,3 +398,10 @@ top-budget_journal_read: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-large_budget_journal_read: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_budget_journal_read,large,85,+timeout=8000000)
+
+# A JOURNAL budget that runs out in the cycle a journal page would be issued
+TOP_TESTS += top-budget_journal_issue
+.PHONY: top-budget_journal_issue
+
+top-budget_journal_issue: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_issue,small,86,+timeout=4000000)
