@@ -111,12 +111,12 @@ writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
-* ``psb_ckpt_journal``: the journal cut still never arrives while the
-  journal reader is advancing. ``top-budget_journal_read`` and
-  ``top-large_budget_journal_read`` let the JOURNAL budget expire while a
-  journal page is being read from DRAM, with reads of it outstanding and
-  bursts of it still to request, but a merged run with them gave the same
-  figures as above.
+* ``psb_ckpt_journal``: the journal cut while the journal reader is
+  advancing is reached only by ``top-budget_journal_issue``, which searches
+  for the JOURNAL budget that expires in the cycle a journal page would be
+  issued. ``top-budget_journal_read`` and ``top-large_budget_journal_read``
+  let the budget expire while a journal page is being read from DRAM, which
+  does not reach it.
 * ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
   entry naming a channel or die the build lacks, a trailer with a bad header,
   a wait for the list grant, and the clamp of ``PAGES_PER_BLOCK``, which the
