@@ -700,7 +700,10 @@ module tb_psb_top;
       "budget_repeat_drain",
       "full_chain",
       "large_fallback_bound",
-      "large_slow_status"
+      "large_slow_status",
+      "budget_journal_read",
+      "large_budget_journal_read",
+      "budget_journal_issue"
   };
 
 `ifdef PSB_NETLIST
@@ -818,5 +821,8 @@ module tb_psb_top;
   `PSB_TEST(full_chain)
   `PSB_TEST(large_fallback_bound)
   `PSB_TEST(large_slow_status)
+  `PSB_TEST(budget_journal_read)
+  `PSB_TEST(large_budget_journal_read)
+  `PSB_TEST(budget_journal_issue)
 
 endmodule

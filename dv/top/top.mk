@@ -414,3 +414,20 @@ TOP_TESTS += top-full_chain
 
 top-full_chain: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,full_chain,large,84,+timeout=60000000)
+
+# JOURNAL budgets that run out while a journal page is read from DRAM
+TOP_TESTS += top-budget_journal_read top-large_budget_journal_read
+.PHONY: top-budget_journal_read top-large_budget_journal_read
+
+top-budget_journal_read: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_read,small,84,+timeout=6000000)
+
+top-large_budget_journal_read: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_budget_journal_read,large,85,+timeout=8000000)
+
+# A JOURNAL budget that runs out in the cycle a journal page would be issued
+TOP_TESTS += top-budget_journal_issue
+.PHONY: top-budget_journal_issue
+
+top-budget_journal_issue: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,budget_journal_issue,small,86,+timeout=4000000)
