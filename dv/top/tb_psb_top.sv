@@ -622,6 +622,7 @@ module tb_psb_top;
   `include "psb_health_tests.svh"
   `include "psb_irq_tests.svh"
   `include "psb_budget_tests.svh"
+  `include "psb_measure_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -693,7 +694,9 @@ module tb_psb_top;
       "large_first_tie",
       "resume_read_order",
       "budget_journal_early",
-      "budget_repeat_drain"
+      "budget_repeat_drain",
+      "measure_resume",
+      "measure_resume_slc"
   };
 
 `ifdef PSB_NETLIST
@@ -805,5 +808,7 @@ module tb_psb_top;
   `PSB_TEST(resume_read_order)
   `PSB_TEST(budget_journal_early)
   `PSB_TEST(budget_repeat_drain)
+  `PSB_TEST(measure_resume)
+  `PSB_TEST(measure_resume_slc)
 
 endmodule

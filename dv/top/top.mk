@@ -9,7 +9,8 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 	dv/top/tb_psb_top.sv
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
-	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh dv/top/top.mk \
+	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
+	dv/top/psb_measure_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -31,7 +32,7 @@ TOP_LARGE_TESTS := large_resume large_prog_fail large_energy_cut large_dram_erro
 TOP_TESTS += top-model-check $(addprefix top-,$(TOP_SMALL_TESTS)) top-large_dump \
 	$(addprefix top-,$(TOP_RESUME_TESTS)) $(addprefix top-,$(TOP_FAULT_TESTS)) \
 	$(addprefix top-,$(TOP_CHAIN_TESTS)) top-large_tag_pages $(addprefix top-,$(TOP_LARGE_TESTS))
-TOP_MEASURE := power-cut measure-dump
+TOP_MEASURE := power-cut measure-dump measure-resume measure-resume-fast measure-resume-slc
 
 # The slowest tests, which CI names ahead of make test so that they start
 # as soon as their build is done
@@ -275,6 +276,16 @@ top-power_cut_short: $(TOP_BUILD)/small/Vtb_psb_top
 
 measure-dump: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,measure_dump,large,33,+timeout=12000000)
+
+# Resume of the full-size dump after a power cut, at the read time of
+# measure-dump (40 cycles) and at 8,000 cycles (25 us), near an SLC page read
+measure-resume: measure-resume-fast measure-resume-slc
+
+measure-resume-fast: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,measure_resume,large,33,+timeout=40000000)
+
+measure-resume-slc: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,measure_resume_slc,large,33,+timeout=150000000)
 
 # Capacitor health test and event log
 TOP_HEALTH_TESTS := health health_fault health_reset log_dump log_cases log_irq
