@@ -30,9 +30,9 @@ would then describe another design.
 
 Some tests are left out. ``top-model-check`` runs the reference model
 alone and has no RTL, and tests listed in ``KNOWN_FAIL`` are not required.
-``power-cut`` and ``measure-dump`` are not part of ``make test``. The unit
-testbenches (bch, wcq, fq, pwr) are built without coverage and are not
-measured.
+``power-cut``, ``measure-dump`` and ``measure-resume`` are not part of
+``make test``. The unit testbenches (bch, wcq, fq, pwr) are built without
+coverage and are not measured.
 
 The files are merged with ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
