@@ -475,7 +475,14 @@ Pass 2 reads on both decoders
        a bound of 219,481. With
        two blocks decoder 0 took 34 of the 41 page reads and was busy 95.7%
        of the pass, decoder 1 19.7%, so the pass took about 34 page reads'
-       time where the 24 pages of the first die alone need 24
+       time where the 24 pages of the first die alone need 24.
+       ``measure-resume`` resumes the full-size dump of ``measure-dump``
+       (2,189 pages in 66 scan list entries) after a power cut. With a read
+       time of 40 cycles pass 2 took 9,280,898 cycles against a bound of
+       11,648,489, and decoder 0 took 2,083 of the 2,188 page reads, so the
+       pass ran at the speed of one decoder (its input alone needs 9,329,632
+       cycles). With 8,000 cycles (25 us) it took 43,721,930 against
+       47,014,769
      - passes
    * - 38
      - After the walk's channel condition lapses, a page of the walk's own
