@@ -109,9 +109,14 @@ def main():
     file, line, old, new = row_m34()
     if file != "psb_resume_fetch.sv":
         raise SystemExit(f"m34_copies: row m34 is on {file}")
+    # The row's line, or else the one line that holds its text, as the
+    # mutation runner finds it after edits above the line
     lines = design.splitlines(keepends=True)
     if lines[line - 1].strip() != old:
-        raise SystemExit(f"m34_copies: line {line} of {file} no longer holds the row's text")
+        hits = [number for number, text in enumerate(lines, 1) if text.strip() == old]
+        if len(hits) != 1:
+            raise SystemExit(f"m34_copies: {len(hits)} lines of {file} hold the row's text")
+        line = hits[0]
     lines[line - 1] = lines[line - 1].replace(old, new)
     mutant = replace_once("".join(lines), "module psb_resume_fetch\n", "module psb_resume_fetch_m34\n",
                           "module name")

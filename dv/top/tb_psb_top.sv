@@ -623,6 +623,7 @@ module tb_psb_top;
   `include "psb_irq_tests.svh"
   `include "psb_budget_tests.svh"
   `include "psb_full_chain_tests.svh"
+  `include "psb_measure_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -703,7 +704,9 @@ module tb_psb_top;
       "large_slow_status",
       "budget_journal_read",
       "large_budget_journal_read",
-      "budget_journal_issue"
+      "budget_journal_issue",
+      "measure_resume",
+      "measure_resume_slc"
   };
 
 `ifdef PSB_NETLIST
@@ -824,5 +827,7 @@ module tb_psb_top;
   `PSB_TEST(budget_journal_read)
   `PSB_TEST(large_budget_journal_read)
   `PSB_TEST(budget_journal_issue)
+  `PSB_TEST(measure_resume)
+  `PSB_TEST(measure_resume_slc)
 
 endmodule
