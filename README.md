@@ -85,7 +85,8 @@ share one), the last with the mutation rows of every unit
 (`doc/mutants.rst`). It takes its job count from `nproc`
 (`CI_JOBS` overrides it), prints the wall time and the CPU time of each
 stage, and stops at the first stage that fails.
-The full-size dump (`measure-dump`), the power-cut trials (`power-cut`),
+The full-size dump (`measure-dump`) and its resume (`measure-resume`), the
+power-cut trials (`power-cut`),
 `make model`, `make synth`, `make pnr` and the gate-level runs run outside
 it because of their run time.
 
@@ -183,15 +184,19 @@ fixed seeds that target uses.
 | Large build under faults, with backpressure | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, 8 in flight at once, the page before the seal retargeted twice; poisoned slots read on lane 0 (9) and lane 1 (6); energy cut at drain position 73 of 280, inside class 1 (70 entries a class); reset in DRAIN with both lanes reading, then resume falls back | `top-large_prog_fail`, `top-large_dram_errors`, `top-large_energy_cut`, `top-large_reset_dump` |
 | Resume pass 2, large build | both decoders at once, so faster than one decoder (16 x 263 cycles a full read) | first scan: 60 full reads in pass 2 in 139,165 cycles against at least 252,480 for one decoder (1.81 times as long); each decoder took 30 page reads and had one open 96.8% and 97.0% of the pass, and no free decoder waited more than 5 cycles for a page on a free channel (the test fails past 64). The whole scan, 61 full reads, took 182,062 cycles, against 210,992 before both decoders took page reads on their own. In the same test's fall-back scan, whose preloaded older generation sits in two blocks of 16 and 5 pages, pass 2 ran 64 full reads in 191,374 cycles (one decoder: at least 269,312), with the decoders busy 87.4% and 60.4% | `top-large_resume` |
 | Resume pass 2 over blocks of many pages, large build, channel model without idle cycles | result as the model, pass 2 within the specification's bound (219,481 cycles for 43 trailer reads and 41 full reads with a read time of 42 cycles), counted at the ports from the first pass 2 trailer command to `RESUME_DONE` | a dump of 42 pages in two blocks of 24 pages on two channels: 153,719 cycles, decoder 0 took 34 page reads and was busy 95.7% of the pass, decoder 1 took 7 and 19.7%. The same dump in one block of 48 on one die: 182,120 cycles, all 41 page reads on decoder 0 | `top-large_resume_deep_blocks` |
+| Resume pass 2 rules at the ports, large build (review cases 55 to 58 and 60) | each pass 2 within its own bound, and the verdict, open read, decoder and trailer rules as the specification gives them | a pass 2 that ends in a fall-back took 64,499 cycles against its bound of 145,444 and the fall-back's pass 46,787 against 128,129. With every read status held 2,000 cycles, pass 1 commands each of 6 trailer reads on a free die before the status of the read before it, the fall-back's first seal copy is commanded while a page read waits 1,889 cycles for its status, `RESUME_DONE` pulses 3 cycles after the last status, and each of 36 page reads that follows another on its channel is commanded after that read's status. The decoder of a trailer read matches the page reads open three cycles before its command in every run, including the last cycle a read is open and the first after it closes. With channels reading in 42, 242 and 642 cycles, pass 2 took 141,224 cycles against 269,881 from the largest. A trailer read on another die of the walk's channel waits behind a page picked in a lapse in 3 cases | `top-large_fallback_bound`, `top-large_slow_status`, `top-large_resume_decoder_edges`, `top-large_resume_read_times`, `top-large_resume_lapse_die` |
 | Phase budgets that run out in the middle of SHED, QUIESCE, DRAIN, JOURNAL and SEAL, small build | seal, entry status, journal, event log, interrupt and resume match the model, and every time-out pulses in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400, with the unacknowledged domains in the argument; half the measured DRAIN (49,465 of 98,931 cycles) dumps 114 of 200 entries with a class cut at the next one; half the measured JOURNAL (13,485 of 26,970 cycles) issues 5 of 8 journal pages, then the bitmap and tag pages, the seal marks the journal truncated, and `JOURNAL_TIMEOUT` and `JOURNAL_TRUNC` carry the same timestamp and the first bitmap page's sequence number; a JOURNAL budget of 23,599 cycles runs out in the tag pages and leaves the journal complete with no `JOURNAL_TRUNC`; SEAL time-outs while waiting for pages and while the seal programs leave a complete dump | `top-budget_shed`, `top-budget_quiesce`, `top-budget_drain`, `top-budget_journal`, `top-budget_seal` |
 | DRAIN budget on the large build | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN (budget 57,848 cycles, time-out logged in cycle 57,849 of the phase), both lanes with reads outstanding at the time-out | `top-large_budget_drain` |
 | Budgets at the cycle a phase ends anyway, and power returns at an expiry | outcomes the specification fixes, predicted by the model | SHED ends on its own after 42 cycles and QUIESCE's acknowledgment comes 51 cycles in. SHED budgets of 41 and more and QUIESCE budgets of 51 and more log no time-out, while 40 and 50 time out in cycles 41 and 51. DRAIN (8,633 cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle short, and two cycles short they time out in their last cycle with nothing skipped and the journal complete. A return in the last SHED cycle aborts to ARMED with the time-out logged in ARMED; a return in the cycle of the DRAIN expiry is only logged and 74 of 120 entries are sealed | `top-budget_edges`, `top-budget_return` |
 | Budgets that run out in a repeat dump or before the first journal page, small build | outcomes the specification fixes, predicted by the model | a repeat dump whose walk is held inside its own entries past a DRAIN budget of 200,000 cycles times out in cycle 200,001, skips 6 of its 32 own entries, and the 32 inherited entries walked after the time-out keep their codes. After a budget cut of G at 4,000 cycles, G + 1 dumps 26 of its 50 own entries and times out in cycle 4,001. JOURNAL budgets of 1 and 2 cycles time out in cycles 2 and 3 before any journal page, with `JOURNAL_TRUNC` at the same stamp and the journal marked truncated in the seal | `top-budget_repeat_drain`, `top-budget_journal_early` |
+| JOURNAL budgets that run out while a journal page is read from DRAM, or in the cycle a journal page would be issued | seal, journal truncation mark, event log and resume as the model predicts | small build: the budget expires with 2 reads of journal page 4 outstanding and 8 of its 16 bursts requested, and the seal holds 9 of 16 journal pages, marked truncated. Large build: pages 5 and 6 each have 3 reads outstanding and the seal holds 10 of 24. Every page in the seal was read whole and no other journal page was read. Budgets one cycle apart around the issue of journal page 10 (23,630 to 23,634) each match the model | `top-budget_journal_read`, `top-large_budget_journal_read`, `top-budget_journal_issue` |
 | Repeat dumps at the top of the generation range | no generation wraps, seal and resume match the model | a chain from 0xFFFFFFFE takes one repeat dump at 0xFFFFFFFF (24 entries persisted over two links) and logs `REPEAT_REFUSED` for the next fault in SEALED and in IDLE; a first dump at 0xFFFFFFFF is sealed, its repeat dump is refused and ARM is then refused with `BAD_CONFIG` | `top-generation_wrap` |
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 123 s run on the RTL of this README, with the `make test` build of the six-core clean-clone CI run) |
+| Resume of the full-size dump of `measure-dump` after a power cut past its seal, 2,189 pages, 2,255 trailer reads in each pass and 2,188 pages read in full in pass 2. Read time 40 cycles as in `measure-dump`, and 8,000 cycles (25 µs at 320 MHz, near an SLC page read) | result, manifest and counters as the model predicts, pass 2 within the specification's bound. The requirements set no resume time | at 40 cycles: pass 1 257,312 cycles, seal check 6,616, pass 2 9,280,898 (0.797 of its bound of 11,648,489, and 0.99 times one decoder's input time of 9,329,632, so pass 2 runs at the speed of one decoder), 29.8 ms from RESUME to `RESUME_DONE`. Decoder 0 took 2,083 page reads and was busy 96.9%, decoder 1 105 and 4.9%. At 8,000 cycles: pass 1 18,207,112, seal check 14,576, pass 2 43,721,930 (0.930 of its bound of 47,014,769), 193.6 ms in all, decoder 0 2,158 page reads at 60.6% busy, decoder 1 30. There the flash reads set the pace | `measure-resume-fast` (518 s), `measure-resume-slc` (2,782 s), both outside `make test`, seed 33 |
+| Repeat-dump chain to `MAX_PAGES`, large build: the first 117 data pages of G fail every program, G + 1 runs out of sequence numbers at N = 2,303 and G + 2 starts at D = 2,164 with no data page, so D + J + B + T + 1 = 2,304 | page table and manifest full, resume as the model predicts, and the next repeat dump refused by the room rule | G, G + 1 and G + 2 sealed 2,865,121, 311,347 and 189,170 cycles after their line drops, with three links. After one more journal page written in IDLE, the next fault logs `REPEAT_REFUSED` once and programs nothing, and the `DUMP_` registers keep G + 2. Resume returns generation 302 with 2,304 pages in 9.6 million cycles, matches the model's status, counters and all 2,306 manifest words read, and reads all 8,188 persisted entries back through the manifest | `top-full_chain` |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 395,881 cells, 119 of them macros, 150,793 µm² of which 94,458 µm² in macros, 18 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +358.2 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[10]`, which is also the worst input path | `make synth` (outside CI) |
