@@ -632,12 +632,21 @@ Pass 2 reads on both decoders
        of generation 4 is commanded while a page read of generation 5
        still waits 1,889 cycles for its status. No read is beside a seal
        copy between its command and its last beat, and ``RESUME_DONE``
-       pulses 3 cycles after the last status. The test fails on two RTL
-       assertions that reject what this case allows. ``a_open_matches`` in
-       ``psb_resume_fetch`` fails from about 120 cycles after the last beat
-       of each page read until its status, and ``a_seal_alone`` in
-       ``psb_resume`` fails when that seal copy meets the open page read
-     - partly
+       pulses 3 cycles after the last status. Each of the 36 page reads
+       that follows another on its channel is commanded after the status
+       of that read. The first version of the test failed on two RTL
+       assertions. ``a_seal_alone`` in ``psb_resume`` rejected a seal copy
+       beside any open page read, which this case allows once every
+       verdict is in, and now rejects only a page read whose verdict is
+       still to come. ``a_open_matches`` in ``psb_resume_fetch`` showed a
+       fault in the design. A verdict frees its slot, the slot can take a
+       new page before the old read's status, and the channel check read
+       the channel from the slot, so it saw the new page's channel as busy
+       and the old read's channel as free. Each decoder now keeps the
+       channel of its open page read (``a_open_channels``). On the old RTL
+       the port check of channel order did not fail in this test, so only
+       the assertion showed the fault
+     - passes
    * - 57
      - A page read counted as open from its pick, but resume sees it open
        only from the next cycle, and its close was not given in port terms.

@@ -268,7 +268,7 @@ of each block are in `doc/layout.rst`.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 1,973 | 46% | +204.1 | +54.4 | +402.3 | +3.7 | +50.1 | 0 | 0 | pass |
+| `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 1,973 | 46% | +180.8 | +51.6 | +394.6 | +7.6 | +51.9 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +876.3 | +30.0 | +1,364.0 | +2.1 | +31.1 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see `doc/layout.rst` |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
@@ -277,10 +277,10 @@ of each block are in `doc/layout.rst`.
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +209.4 | +63.7 | +1,023.5 | +13.5 | +33.1 | 0 | 0 | pass |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 |  | 15 | | | | | | | | | | not reached in the run time |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 44% | +484.6 | +68.0 | +788.0 | +11.7 | -4.3 | 0 | 0 | failed BC hold at its own clock latency on `i_rst_n` to `o_cmd_valid`, see `doc/layout.rst` |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 41% after placement | | | | | | | | hold repair in clock tree synthesis reached the buffer limit, see `doc/layout.rst` |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | failed BC hold by 20.2 ps at `o_axi_arvalid` against the unit clock figures of its first run, passes at its own routed tree |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +245.7 | +34.5 | +421.1 | +1.2 | +48.4 | 0 | 0 | pass |
