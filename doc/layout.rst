@@ -184,6 +184,12 @@ is still checked, by the re-timing at each corner's own figures.
      - 251
      - 145
      - its first layout, routed (116 to 145 ps at BC, 203 to 251 ps at WC)
+   * - ``psb_resume``
+     - 126
+     - 299
+     - 187
+     - its first layout, routed (126.5 to 186.6 ps at BC, 203.5 to 298.5 ps
+       at WC)
    * - every other block
      - 60
      - 123
@@ -285,15 +291,28 @@ Block by block
 ``psb_fence``, ``psb_pwrmon`` and ``psb_seq`` pass, and the table holds all
 that was recorded about them. ``psb_bchdec`` waits for ``psb_bchdec_chien``
 and ``psb_fq`` for ``psb_fq_place``, because each takes the block it waits
-for as a macro.
-``psb_resume`` and ``psb_ckpt`` have not been laid out, because the runs of
-``make pnr`` so far ended before they were reached.
+for as a macro. ``psb_ckpt`` (41,139 cells) has not been laid out. Its
+detailed router is expected to need about 17 GB, going by the 15.5 GB of
+``psb_resume`` at 35,580 cells, so it needs the machine nearly to itself.
+
+psb_resume
+~~~~~~~~~~
+
+Resume passes in its first layout, timed at the default figures with the
+reset on the unit clock, at 42% with 15 RAM macros. Clock tree synthesis
+found 959 endpoints short of hold and took 3,970 buffers. The routed tree
+came out at 126.5 to 186.6 ps at BC and 203.5 to 298.5 ps at WC, and at
+those figures the worst slack is +7.4 ps of BC hold. The run took 52
+minutes at a peak of 15.5 GB. ``syn/blocks.mk`` now gives the block these
+figures for its next run.
 
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
 
 Its routed tree gives the default figures of the unit clock, 60 ps at BC and
-123 ps at WC. Hold repair takes 1,020 buffers in clock tree synthesis and 11
+123 ps at WC. Laid out again with the current SDC, it passes with +7.6 ps of
+BC hold, and its tree came out at 62.3 to 75.8 ps at BC and 110.1 to
+129.4 ps at WC (9 minutes, 2.9 GB). Hold repair takes 1,020 buffers in clock tree synthesis and 11
 after global routing, most of them on the syndrome outputs. Those come
 straight from flops and must hold until the late unit clock.
 
@@ -471,10 +490,15 @@ Laid out again against its routed figures, 116 and 251 ps, the block stopped
 in clock tree synthesis. Every output that comes from a flop then has to hold
 until 281 ps at the fast corner, where those flops launch at 116 to 145 ps,
 and hold repair reached the flow's buffer limit (RSZ-0060) after 3,967
-buffers. Both runs had the reset on the ideal edge. The SDC now times the
-reset on the unit clock (see `The reset`_) and captures the outputs at the
-fast corner's latest figure, and the block is timed at 116, 251 and 145 ps.
-It has not been laid out that way yet.
+buffers. Both runs had the reset on the ideal edge.
+
+The third layout, with the reset on the unit clock and the outputs captured
+at the fast corner's latest figure (116, 251 and 145 ps), passes. Clock tree
+synthesis found 531 endpoints short of hold and took 598 buffers, against
+3,967 and the buffer limit in the second run. The routed tree came out at
+114.9 to 143.4 ps at BC and 200.1 to 249.7 ps at WC, so the figures still
+hold, and the worst slack is +7.0 ps of BC hold in both timings. The run
+took 36 minutes at a peak of 8.1 GB.
 
 psb_rdma
 ~~~~~~~~
@@ -486,8 +510,22 @@ logic (the ``ring_limit_r`` of each lane from ``i_cfg``, ``tag_pending_r``
 and the tag FIFO). Its clock tree, with 3,674 register sinks and 20 RAM
 macros, came out at 157 to 252 ps at BC and 226 to 348 ps at WC, which puts
 those flops far behind the 60 ps early edge. Hold repair reached the flow's
-buffer limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left. The
-block is now timed at 157 and 348 ps.
+buffer limit (RSZ-0060) after 5,021 buffers with -168.4 ps still left.
+
+The second layout was timed at the figures of the first (157 and 348 ps,
+outputs captured at 252 ps), with the reset on the unit clock. Clock tree
+synthesis found 1,458 endpoints short of hold and took 3,498 buffers, well
+below the limit, and global routing 337 more. The block routes clean in 45
+minutes at a peak of 10.9 GB, and every slack is positive except BC hold,
+which misses by 20.2 ps at ``o_axi_arvalid``. This time the tree came out
+shallower, at 104.0 to 165.6 ps at BC and 175.6 to 277.0 ps at WC. The
+output comes from a flop clocked at 135.5 ps through three hold buffers and
+the output buffer and must hold until 282 ps, and the routed wires took back
+more than the 20 ps that repair left on estimated parasitics, as in
+``psb_fq_die`` and ``psb_bchdec_chien``. Timed at its own routed tree, every
+slack is positive, the worst being +22.2 ps of BC hold. After two attempts,
+this is the block's listed figure. A third run would take the figures of
+the second and a hold margin of 40 ps.
 
 psb_wcq
 ~~~~~~~
