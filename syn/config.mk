@@ -51,15 +51,17 @@ WC_BLOCK_LIBS =
 BC_BLOCK_LIBS =
 
 # A block that contains other laid-out blocks takes them as macros, from the
-# abstracts that their own runs wrote into the same work folder. Synthesis
-# blackboxes every module that one of ADDITIONAL_LIBS names.
+# abstracts that their own runs wrote into the same work folder. Their
+# instances pass parameters, which a cell read from a timing library does not
+# have, so synthesis blackboxes them by name and only timing reads their
+# libraries.
 ifneq ($(PNR_MACROS_$(PNR_UNIT)),)
 PNR_RESULTS = $(WORK_HOME)/results/$(PLATFORM)
 export ADDITIONAL_LEFS += $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block).lef)
 export ADDITIONAL_GDS  += $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/6_final.gds)
 WC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_WC.lib)
 BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_BC.lib)
-export ADDITIONAL_LIBS += $(WC_BLOCK_LIBS)
+export SYNTH_BLACKBOXES = $(PNR_MACROS_$(PNR_UNIT))
 endif
 
 # Hold is repaired to 20 ps above zero, or a block's own margin. The repair
@@ -71,8 +73,8 @@ export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
 # slow and fast corners
 export CORNER        = WC
 export CORNERS       = WC BC
-export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(filter-out $(WC_BLOCK_LIBS),$(ADDITIONAL_LIBS)) $(BC_BLOCK_LIBS)
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WC_BLOCK_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BC_BLOCK_LIBS)
 
 # Adders go through the generic Kogge-Stone carry map and not the
 # platform's full-adder cells.
