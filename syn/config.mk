@@ -62,6 +62,7 @@ export ADDITIONAL_GDS  += $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULT
 WC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_WC.lib)
 BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_BC.lib)
 export SYNTH_BLACKBOXES = $(PNR_MACROS_$(PNR_UNIT))
+export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/macro_params.tcl)
 endif
 
 # Hold is repaired to 20 ps above zero, or a block's own margin. The repair
