@@ -19,7 +19,7 @@ Each top-level test passes ``+verilator+coverage+file+`` with a file of its
 own, ``build/cov/data/<build>/<test>.dat``. After a pass it names the file in
 ``<test>.expected`` next to it, and a failed run leaves neither.
 ``top-power_cut_short`` starts three simulator runs and names three files, so
-the suite makes 68 runs from 66 targets. A rebuild of the top deletes the
+the suite makes 77 runs from 75 targets. A rebuild of the top deletes the
 data of its old binary.
 
 ``make coverage`` runs no simulation. It only reads what the last ``make
@@ -96,14 +96,14 @@ RTL of this commit:
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.2%    4,006 of 4,039
-Branches     at least 90%   98.3%    1,333 of 1,356
+Lines        at least 90%   99.3%    4,005 of 4,033
+Branches     at least 90%   98.3%    1,331 of 1,354
 Cover props  listed only    13 of 13 each hit at least 20 times
 ============ ============== ======== ===========
 
-Every one of the 66 test targets that ``make test`` requires to pass did so,
-and ``make coverage`` merged their 68 files in 3 s. The run was a clean
-clone of the RTL of this commit with an empty HOME, on six cores. The
+Every one of the 75 test targets that ``make test`` requires to pass did so,
+and ``make coverage`` merged their 77 files in 2 s. The run was a clean
+clone of the RTL of this commit with an empty HOME, on two cores. The
 earlier flow, which built separate coverage testbenches and ran every test a
 second time on them, gave the same figures as the merged flow on the RTL
 before the phase budget, range check and pass 2 work. ``make coverage``

@@ -204,20 +204,12 @@ fixed seeds that target uses.
 | Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,597.6 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro. `u_ckpt.u_chain`: +1,924.5 ps. `u_seq.u_chain`: +2,475.0 ps. Tag stream in `u_rdma`: +1,980.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
 | Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of the `make synth` run above: 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Build 1,260 s, of which Verilator took 405 s and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest, run 38 s | `netlist-test` (outside CI) |
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 36 s, run 51 s. An earlier build of this bench, run by hand with `+reset_cycles=0`, failed with 16 outputs unknown in every cycle, so the check does see a netlist that is not reset | `netlist-xstart` (outside CI) |
-| Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.2% (4,006 of 4,039), branches 98.3% (1,333 of 1,356), all 13 SVA cover properties hit, 68 runs of the 66 test targets that must pass, in the six-core clean-clone `.ci/run` below | `make coverage` |
-| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`), m28 and m33 waived, none survived, in the clean-clone `.ci/run` of the coverage figures above | `mutants`, `mutant-m34-proof` (outside CI) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs, with other work on the remaining six cores of the machine): 61 min 2 s, lint and elab 43 s, test 2,267 s, coverage 3 s, formal 176 s, mutants 1,171 s, 7,153 CPU seconds. Eight cores (`taskset -c 0-7`, eight jobs, with the other work on the machine stopped): 21 min 48 s, lint and elab 27 s, test 764 s, coverage 3 s, formal 127 s, mutants 385 s, 7,134 CPU seconds. Both runs on the RTL and testbench before the changes named below the table. Six cores (`taskset -c 0-5`, six jobs, with one layout run on cores 2 to 7 for its last 18 minutes), on the RTL and testbench of this README: 18 min 14 s, lint and elab 21 s, test 594 s, coverage 3 s, formal 81 s, mutants 393 s, 4,611 CPU seconds | `.ci/run` |
+| Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.3% (4,005 of 4,033), branches 98.3% (1,331 of 1,354), all 13 SVA cover properties hit, 77 runs of the 75 test targets that must pass, in the two-core clean-clone `.ci/run` below | `make coverage` |
+| Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`, whose four proofs pass on the RTL of this README), m28 and m33 waived, none survived, in the two-core clean-clone `.ci/run` below | `mutants`, `mutant-m34-proof` (outside CI) |
+| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs), on the RTL and testbench of this README, with layout runs and other simulations on the remaining six cores: 34 min 34 s, lint and elab 26 s, test 1,420 s, coverage 2 s, formal 68 s, mutants 558 s, 3,973 CPU seconds. Eight cores were not measured on this RTL and testbench | `.ci/run` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
-The two- and eight-core CI times come from runs of the testbench before
-its models drew from random streams of their own, before the registered
-pool compare in `psb_fq_die` and the registered channel state in
-`psb_fq_place`, and before `top-resume_read_order`,
-`top-budget_journal_early` and `top-budget_repeat_drain` were added, and
-have not been repeated since. The six-core run took fewer CPU seconds than
-the earlier ones, so the two-core time should stay under an hour, but it was
-not measured.
 The `make synth`, `netlist-test` and `netlist-xstart` figures come from one
 synthesis run on the RTL of this README before the assertions and cover
 properties of review case 43 were added to `psb_fq_read`, `psb_resume`,
