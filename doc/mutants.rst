@@ -186,8 +186,8 @@ Results
 -------
 
 The last full run was the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the RTL of this commit, with six jobs on a shared host. It
-took 393 s and 1,450 CPU seconds, the two top-level copies included. All 26
+``.ci/run`` on the RTL of this commit, with two jobs on a shared host. It
+took 558 s and 1,091 CPU seconds, the two top-level copies included. All 26
 rows that run were killed, m03 and m34 are equivalent and m28 and m33 are
 waived. Row m09 left the table before that run, when its line went with the
 pass 2 read rework, and m34 was drawn in its place.
@@ -343,16 +343,19 @@ use k-induction (smtbmc with yices, depth 2), which is enough because the
 renumbering carries itself from one cycle to the next. The ``large_pdr`` and
 ``small_pdr`` tasks drop the state assertion and leave ``abc pdr`` only the
 port check and the starting assumption, so it has to find an invariant of its
-own. All four passed, unbounded, in one ``make mutant-m34-proof`` (6 minutes
-in all, on a shared machine):
+own. All four passed, unbounded, in one ``make mutant-m34-proof`` on the
+RTL of this commit, in which each decoder of ``psb_resume_fetch`` keeps the
+channel of its open page read (``open_chan_r``, compared equal in both
+copies) and the slots no longer carry a streaming bit (6 minutes in all, on
+a shared machine):
 
 ============= ======== ================ ====== =========
 Task          Decoders Engine           Result Wall time
 ============= ======== ================ ====== =========
-``large``     2        smtbmc yices     PASS   31 s
-``small``     1        smtbmc yices     PASS   23 s
-``large_pdr`` 2        abc pdr          PASS   194 s
-``small_pdr`` 1        abc pdr          PASS   122 s
+``large``     2        smtbmc yices     PASS   91 s
+``small``     1        smtbmc yices     PASS   55 s
+``large_pdr`` 2        abc pdr          PASS   147 s
+``small_pdr`` 1        abc pdr          PASS   46 s
 ============= ======== ================ ====== =========
 
 Peak memory was about 110 MB. As a check of the miter, we took the fault back
