@@ -358,8 +358,9 @@ Task          Decoders Engine           Result Wall time
 ``small_pdr`` 1        abc pdr          PASS   46 s
 ============= ======== ================ ====== =========
 
-Peak memory was about 110 MB. As a check of the miter, we took the fault back
-out of the mutant copy by hand and kept the renumbering. A 6-step BMC of that
+In the run before that change, peak memory was about 110 MB, and as a check
+of the miter we took the fault back out of the mutant copy by hand and kept
+the renumbering. A 6-step BMC of that
 setup failed at step 1 on both the state and the port assertions, and pdr on
 the small build failed at step 1 on the port assertion, so the starting
 assumption leaves room for the checks to fail. To repeat the proof,
