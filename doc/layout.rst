@@ -63,7 +63,12 @@ One layout run holds about 60,000 ASAP7 cells in 24 GB of memory. A unit
 past about 50,000 cells is therefore laid out as its large submodules first
 and then as the rest of the unit, which takes those submodules as macros.
 Each macro comes from the abstract that its own run wrote into the work
-folder (LEF, GDS and a timing library for each corner). Every block keeps its
+folder (LEF, GDS and a timing library for each corner). Synthesis of the
+parent blackboxes the macro blocks by name (the flow's ``SYNTH_BLACKBOXES``)
+and only timing reads their libraries, because the instances in the RTL pass
+parameters that a library cell does not have. ``syn/macro_params.tcl`` then
+drops those parameters from the instances, since the netlist reader of the
+layout tools does not take them and the macros are built at the same values. Every block keeps its
 large-build sizes. The two decoders are identical, and so are the two encoder
 lanes, so one of each is laid out.
 
@@ -276,14 +281,12 @@ itself into ``psb_top``, so the rest of ``psb_bchdec`` shows only its chunk
 buffer (386 cells). The logic of the top level (4,149 cells in the ``make
 synth`` run) and the assembled top are not laid out.
 
-Every block that passes in the table was laid out before the current SDC, at
-60 and 123 ps with the reset timed against the ideal edge of ``core_clock``
-(``psb_fq_die`` already with its hold margin of 40 ps). Its "Own latency"
-figure is the re-timing at its own tree that ``syn/pnr_report.tcl`` does
-after the run, with the reset still on the ideal edge. ``syn/blocks.mk``
-gives none of these blocks figures of its own, so a new run would still use
-60 and 123 ps, now with the reset on the unit clock. None of them has been
-run that way.
+Every block of the table with figures was laid out with the current SDC,
+except ``psb_bchdec_bm`` and ``psb_bchdec_chien``. Their runs came before
+the reset moved to the unit clock and the outputs got their own capture
+clock, at 60 and 123 ps and at 152 and 292 ps. The "Own latency" figure is
+the re-timing at the block's own tree that ``syn/pnr_report.tcl`` does after
+the run.
 
 Block by block
 --------------
@@ -291,9 +294,9 @@ Block by block
 ``psb_fence``, ``psb_pwrmon`` and ``psb_seq`` pass, and the table holds all
 that was recorded about them. ``psb_bchdec`` waits for ``psb_bchdec_chien``
 and ``psb_fq`` for ``psb_fq_place``, because each takes the block it waits
-for as a macro. ``psb_ckpt`` (41,139 cells) has not been laid out. Its
-detailed router is expected to need about 17 GB, going by the 15.5 GB of
-``psb_resume`` at 35,580 cells, so it needs the machine nearly to itself.
+for as a macro, and the power grid of a parent is not set up yet (see
+`psb_fq_place`_). ``psb_bchenc``, ``psb_seq``, ``psb_pwrmon`` and
+``psb_fence`` pass again with the current SDC, with the figures of the table.
 
 psb_resume
 ~~~~~~~~~~
@@ -423,7 +426,10 @@ psb_fq_done
 
 The completion tracking passes. It takes 1,051 hold buffers in clock tree
 synthesis, its detailed router goes from 9,838 violations after the first
-pass to none, and the whole run takes 81 minutes at a peak of 7.2 GB.
+pass to none, and the whole run takes 81 minutes at a peak of 7.2 GB. Laid
+out again with the current SDC it passes with +9.4 ps of BC hold, its tree
+at 94.6 to 110.3 ps at BC and 164.1 to 188.6 ps at WC (37 minutes on a
+faster machine, 7.2 GB).
 
 psb_fq_die
 ~~~~~~~~~~
@@ -453,7 +459,9 @@ hold.
 
 With the 40 ps margin and the same RTL and settings otherwise, the third
 layout passes. The run took 23 minutes at a peak of 6.9 GB, and the worst
-slack is +13.5 ps of BC hold (+33.1 ps at its own clock latency).
+slack is +13.5 ps of BC hold (+33.1 ps at its own clock latency). The fourth,
+with the current SDC, passes with +13.6 ps of BC hold, its tree at 81.5 to
+102.7 ps at BC and 144.6 to 178.2 ps at WC (26 minutes, 6.5 GB).
 
 psb_fq_place
 ~~~~~~~~~~~~
@@ -471,6 +479,21 @@ be stale if a read takes the channel in the cycle before a program, and
 ``psb_fq`` holds read commands back in that cycle (``o_prog_next``). A dump
 and the resume reads run in different modes, so at the top level the hold
 never delays a read.
+
+The first run with ``psb_fq_done`` and ``psb_fq_die`` as macros stopped in
+synthesis, because the library cell of a macro has no parameters and the
+instances pass some. With the two blocks blackboxed by name and the
+parameters dropped (see `Partition`_), the run got through synthesis and
+stopped in the power grid of the floorplan (PDN-0006, the M6 straps over
+``u_die`` blocked by obstructions on M7). The two blocks were laid out as
+stand-alone blocks, with the platform's default grid (straps and pins on M6)
+and routing up to M7, so their abstracts cover those layers. A block that is
+placed as a macro needs the platform's grid for a block instead
+(``BLOCK_grid_strategy.tcl``, ring and pins on M4 and M5), with its routing
+kept below M6, and its parent the grid for a design that holds blocks
+(``BLOCKS_grid_strategy.tcl``). That change to ``syn/config.mk`` and the
+runs of the macro blocks and their parents are not made yet, so
+``psb_fq_place``, ``psb_fq`` and ``psb_bchdec`` are not laid out.
 
 psb_regs
 ~~~~~~~~

@@ -251,11 +251,11 @@ without figures uses 60 and 123 ps, those of the routed `psb_bchdec_syn`,
 until its first run has measured its tree. Hold repair aims 20 ps above zero, and
 40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
-The blocks that pass below were laid out before the current SDC, at 60 and
-123 ps with the reset timed against the ideal clock edge, and none of them
-has been laid out again since. Their "Own latency" column is the re-timing
-at the block's own tree, corner by corner, that `syn/pnr_report.tcl` does
-after the run. Slacks are in picoseconds. The method in full and the history
+Every block of the table with figures was laid out with the current SDC,
+except `psb_bchdec_bm` and `psb_bchdec_chien`, whose runs came before it
+(at 60 and 123 ps and at 152 and 292 ps, with the reset timed against the
+ideal clock edge). The "Own latency" column is the re-timing at the block's
+own tree, corner by corner, that `syn/pnr_report.tcl` does after the run. Slacks are in picoseconds. The method in full and the history
 of each block are in `doc/layout.rst`.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
@@ -264,17 +264,17 @@ of each block are in `doc/layout.rst`.
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see `doc/layout.rst` |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not run, because `psb_bchdec_chien` does not pass |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not laid out, because `psb_bchdec_chien` does not pass and the power grid of a parent block is not set up |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +213.6 | +61.0 | +400.3 | +9.4 | +22.1 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +212.4 | +62.5 | +1,031.2 | +13.6 | +33.9 | 0 | 0 | pass |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | not reached in the run time |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not run, because `psb_fq_place` is not laid out |
+| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | stopped in the power grid of the floorplan over its macro blocks (PDN-0006) |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not laid out, because `psb_fq_place` is not |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | failed BC hold by 20.2 ps at `o_axi_arvalid` against the unit clock figures of its first run, passes at its own routed tree |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
-| `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +540.1 | +40.4 | +847.8 | +2.6 | +41.6 | 0 | 0 | pass |
+| `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +537.8 | +41.5 | +780.2 | +3.8 | +40.4 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +246.1 | +34.8 | +421.8 | +1.2 | +48.4 | 0 | 0 | pass |
 | `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see `doc/layout.rst` |
 
@@ -283,15 +283,11 @@ of each block are in `doc/layout.rst`.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout of `psb_bchdec_chien` | misses BC hold by 4.4 ps at `o_res_mask[30]` in its best run, and has not been run with its 40 ps hold margin |
-| Layout of `psb_bchdec` | not run, because it takes `psb_bchdec_chien` as a macro |
-| Layout of `psb_fq_place` | no finished run, not reached in the run time |
-| Layout of `psb_fq` | not run, because it takes `psb_fq_place` as a macro |
-| Layout of `psb_resume` | not laid out, not reached in the run time |
-| Layout of `psb_ckpt` | not laid out, not reached in the run time |
-| Layout of `psb_regs` | misses BC hold by 4.3 ps at its own clock latency from `i_rst_n` to `o_cmd_valid`, with the reset on the ideal edge, and has not been run with the reset on the unit clock |
-| Layout of `psb_rdma` | stopped in clock tree synthesis with -168.4 ps of hold left at the buffer limit, timed at 60 and 123 ps, and has not been run at 157 and 348 ps |
-| Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros |
+| Layout of `psb_bchdec_chien` | misses BC hold by 4.4 ps at `o_res_mask[30]` in its best run (the third), and has not been run with its 40 ps hold margin and its outputs captured at its fast corner figure |
+| Layout of `psb_bchdec`, `psb_fq_place` and `psb_fq` | not laid out. A parent block gets through synthesis with its macro blocks, but its power grid stops in the floorplan (PDN-0006), because the macro blocks were laid out with the grid and routing layers of a stand-alone block (`doc/layout.rst`) |
+| Layout of `psb_ckpt` | CKPT_PLACEHOLDER |
+| Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
+| Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48. At full size (`measure-resume-fast`, 2,188 pages read in full, 40 cycles of read time) pass 2 takes 9,280,898 cycles (29.0 ms), 0.99 times the 9,329,632 cycles that one decoder needs for its input alone, with decoder 0 taking 2,083 of the page reads. The whole resume takes 29.8 ms there and 193.6 ms at a read time of 25 µs |
 | What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
