@@ -123,7 +123,7 @@ First review
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
        (no negative setup slack at the slow corner before placement). Of
        the decoder's layout blocks the syndromes and the Berlekamp-Massey
-       block are routed (``make pnr UNIT=psb_bchdec_syn``, +204.1 ps, and
+       block are routed (``make pnr UNIT=psb_bchdec_syn``, +180.8 ps, and
        ``make pnr UNIT=psb_bchdec_bm``, +1,133.1 ps setup at WC). The Chien
        block is routed with +917.5 ps setup at WC but misses hold at BC by
        4.4 ps on an output (``make pnr UNIT=psb_bchdec_chien``), and the rest
