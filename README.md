@@ -194,7 +194,7 @@ fixed seeds that target uses.
 | Health test estimate | within C / (x - 1) + 1 of the bank model's capacitance C for a droop of x codes | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985, an aged bank of 400 reads 399 and raises the alarm | `top-health` |
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 123 s run on the RTL of this README, with the `make test` build of the six-core clean-clone CI run) |
+| Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 87 s run on the RTL of this README) |
 | Resume of the full-size dump of `measure-dump` after a power cut past its seal, 2,189 pages, 2,255 trailer reads in each pass and 2,188 pages read in full in pass 2. Read time 40 cycles as in `measure-dump`, and 8,000 cycles (25 µs at 320 MHz, near an SLC page read) | result, manifest and counters as the model predicts, pass 2 within the specification's bound. The requirements set no resume time | at 40 cycles: pass 1 257,312 cycles, seal check 6,616, pass 2 9,280,898 (0.797 of its bound of 11,648,489, and 0.99 times one decoder's input time of 9,329,632, so pass 2 runs at the speed of one decoder), 29.8 ms from RESUME to `RESUME_DONE`. Decoder 0 took 2,083 page reads and was busy 96.9%, decoder 1 105 and 4.9%. At 8,000 cycles: pass 1 18,207,112, seal check 14,576, pass 2 43,721,930 (0.930 of its bound of 47,014,769), 193.6 ms in all, decoder 0 2,158 page reads at 60.6% busy, decoder 1 30. There the flash reads set the pace | `measure-resume-fast` (375 s on the RTL of this README), `measure-resume-slc` (2,782 s, on the RTL before the channel fix in `psb_resume_fetch`, not repeated since, while `measure-resume-fast` gave the same figures before and after it), both outside `make test`, seed 33 |
 | Repeat-dump chain to `MAX_PAGES`, large build: the first 117 data pages of G fail every program, G + 1 runs out of sequence numbers at N = 2,303 and G + 2 starts at D = 2,164 with no data page, so D + J + B + T + 1 = 2,304 | page table and manifest full, resume as the model predicts, and the next repeat dump refused by the room rule | G, G + 1 and G + 2 sealed 2,865,121, 311,347 and 189,170 cycles after their line drops, with three links. After one more journal page written in IDLE, the next fault logs `REPEAT_REFUSED` once and programs nothing, and the `DUMP_` registers keep G + 2. Resume returns generation 302 with 2,304 pages in 9.6 million cycles, matches the model's status, counters and all 2,306 manifest words read, and reads all 8,188 persisted entries back through the manifest | `top-full_chain` |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
@@ -273,7 +273,7 @@ of each block are in `doc/layout.rst`.
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 |  | 26 | | | | | | | | | | not reached in the run time |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | failed BC hold by 20.2 ps at `o_axi_arvalid` against the unit clock figures of its first run, passes at its own routed tree |
-| `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +550.1 | +49.5 | +789.8 | +7.8 | +21.6 | 0 | 0 | pass |
+| `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +537.8 | +41.5 | +780.2 | +3.8 | +40.4 | 0 | 0 | pass |
 | `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +246.1 | +34.8 | +421.8 | +1.2 | +48.4 | 0 | 0 | pass |
 | `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 178,138 | 40% | | | | | | | | detailed router ran out of memory at 40%, and at 55% detailed placement failed in global routing, see `doc/layout.rst` |
