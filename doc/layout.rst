@@ -272,8 +272,9 @@ design. A block without figures has not finished a run. The layout cell
 count comes from the block's flat synthesis in ``make pnr``.
 
 The ``make synth`` cell and macro counts (macros included in the cells) come
-from the hierarchical statistics of the ``make synth`` run in the measured
-results, which had 395,881 cells and 119 macros in all. The decoder blocks
+from the hierarchical statistics of an earlier ``make synth`` run, on the RTL
+before the channel fix in ``psb_resume_fetch``, which had 395,881 cells and
+119 macros in all. The decoder blocks
 are those of decoder 0 and the encoder lane is lane 0. The two copies do not
 always map alike, for example the Berlekamp-Massey block of decoder 1 came out
 at 22,365 cells against 26,595. That run flattens the logic of the decoder
