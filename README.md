@@ -287,5 +287,5 @@ of each block are in `doc/layout.rst`.
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
 | Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48. At full size (`measure-resume-fast`, 2,188 pages read in full, 40 cycles of read time) pass 2 takes 9,280,898 cycles (29.0 ms), 0.99 times the 9,329,632 cycles that one decoder needs for its input alone, with decoder 0 taking 2,083 of the page reads. The whole resume takes 29.8 ms there and 193.6 ms at a read time of 25 µs |
-| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. `top-budget_journal` lets the JOURNAL budget expire between two journal pages, but no test sends the journal cut while the journal reader is advancing (`doc/coverage.rst`) |
+| What the coverage figures leave out | Verilator puts line points on procedural blocks only, so a continuous `assign` enters the figures only through the branch points of a `?:` in it, and the unit testbenches are not measured. The uncovered lines and branches that are left are listed in `doc/coverage.rst` |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask for a read in the cycle that ARVALID first rises after reset, because fq hands the first page after a reset to lane 0 and lane 0 asks first, so the rule that lane 0 wins that tie is never exercised at the ports. The rule is proven inside `psb_rdma` instead (`formal-rdma-turn`). The specification does not say which lane takes a page |
