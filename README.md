@@ -242,19 +242,20 @@ outputs. The reset is timed on the same clock with 30% of the cycle and at
 least 30 ps, because the SoC's reset synchronizer is a flop behind that
 tree, and the power-good lines are not timed. The latencies are the earliest
 BC and the latest WC insertion delay of the block's tree measured in an
-earlier run, from `PNR_LATENCY_<module>` in `syn/blocks.mk`. The outputs
-are captured on a copy of that clock whose late latency can be the latest
-fast corner figure, because output hold matters at the fast corner. A block
+earlier run, from `PNR_LATENCY_<module>` in `syn/blocks.mk`. The outputs are
+captured on a copy of that clock whose late latency can be the latest fast
+corner figure, because output hold matters at the fast corner. A block
 without figures uses 60 and 123 ps, those of the routed `psb_bchdec_syn`,
-until its first run has measured its tree. Hold repair aims 20 ps above zero, and
-40 ps in `psb_fq_die` and `psb_bchdec_chien`.
+until its first run has measured its tree. Hold repair aims 20 ps above
+zero, and 40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
 Every block of the table with figures was laid out with the current SDC,
-except `psb_bchdec_bm` and `psb_bchdec_chien`, whose runs came before it
-(at 60 and 123 ps and at 152 and 292 ps, with the reset timed against the
-ideal clock edge). The "Own latency" column is the re-timing at the block's
-own tree, corner by corner, that `syn/pnr_report.tcl` does after the run. Slacks are in picoseconds. The method in full and the history
-of each block are in `doc/layout.rst`.
+except `psb_bchdec_bm` and `psb_bchdec_chien`, whose runs came before it (at
+60 and 123 ps and at 152 and 292 ps, with the reset timed against the ideal
+clock edge). The "Own latency" column is the re-timing at the block's own
+tree, corner by corner, that `syn/pnr_report.tcl` does after the run. Slacks
+are in picoseconds. The method in full and the history of each block are in
+`doc/layout.rst`.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
