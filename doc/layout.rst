@@ -299,6 +299,19 @@ for as a macro, and the power grid of a parent is not set up yet (see
 `psb_fq_place`_). ``psb_bchenc``, ``psb_seq``, ``psb_pwrmon`` and
 ``psb_fence`` pass again with the current SDC, with the figures of the table.
 
+psb_ckpt
+~~~~~~~~
+
+The checkpoint unit (40,956 cells with 26 RAM macros in its own synthesis)
+had its first layout at the default figures, with the reset on the unit
+clock. Clock tree synthesis found 2,446 endpoints short of hold and took
+8,239 buffers, and global routing 58 more. After global routing every slack
+was positive, the worst being +0.4 ps of WC setup from ``i_cmd[2]`` to the
+bitmap length register of the journal formatter, an input path with the
+40% budget. The detailed router went from 21,466 violations after its first
+pass to 5,050 and 4,178 at a peak of 17.2 GB, and it had not finished when
+the figures of this document were taken, so the block has no result yet.
+
 psb_resume
 ~~~~~~~~~~
 
