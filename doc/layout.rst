@@ -305,12 +305,19 @@ psb_ckpt
 The checkpoint unit (40,956 cells with 26 RAM macros in its own synthesis)
 had its first layout at the default figures, with the reset on the unit
 clock. Clock tree synthesis found 2,446 endpoints short of hold and took
-8,239 buffers, and global routing 58 more. After global routing every slack
-was positive, the worst being +0.4 ps of WC setup from ``i_cmd[2]`` to the
-bitmap length register of the journal formatter, an input path with the
-40% budget. The detailed router went from 21,466 violations after its first
-pass to 5,050 and 4,178 at a peak of 17.2 GB, and it had not finished when
-the figures of this document were taken, so the block has no result yet.
+8,239 buffers, and global routing 58 more. The detailed router went from
+21,466 violations after its first pass to none, and the run took 44 minutes
+at a peak of 18.1 GB. Against the default figures every slack is positive
+(+4.7 ps of WC setup from ``i_drain`` to ``o_persisted[13]``, +21.6 ps of BC
+hold).
+
+Its tree came out deep, at 133.0 to 243.0 ps at BC and 213.5 to 375.1 ps at
+WC, and re-timed at those figures the block misses WC setup by 93.9 ps and
+BC hold by 20.9 ps. The setup path runs from ``i_drain`` to
+``o_persisted[13]`` with no flop between, so it loses the whole spread of
+the tree at WC on top of both 40% budgets, and a second run at the block's
+own figures cannot repair it. It needs a register on that output or on the
+input in the RTL first.
 
 psb_resume
 ~~~~~~~~~~
