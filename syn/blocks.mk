@@ -71,6 +71,10 @@ PNR_LATENCY_psb_rdma = 157 348 252
 # its tree at 126.5 to 186.6 ps at BC and 203.5 to 298.5 ps at WC.
 PNR_LATENCY_psb_resume = 126 299 187
 
+# The first layout of psb_ckpt, timed against 60 and 123 ps, routed with its
+# tree at 133.0 to 243.0 ps at BC and 213.5 to 375.1 ps at WC.
+PNR_LATENCY_psb_ckpt = 133 376 243
+
 # The first layout of psb_regs, timed against 60 and 123 ps, routed with its
 # tree at 116 to 145 ps at BC and 203 to 251 ps at WC.
 PNR_LATENCY_psb_regs = 116 251 145
