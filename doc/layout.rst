@@ -195,6 +195,12 @@ is still checked, by the re-timing at each corner's own figures.
      - 187
      - its first layout, routed (126.5 to 186.6 ps at BC, 203.5 to 298.5 ps
        at WC)
+   * - ``psb_ckpt``
+     - 133
+     - 376
+     - 243
+     - its first layout, routed (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps
+       at WC)
    * - every other block
      - 60
      - 123
