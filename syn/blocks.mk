@@ -3,7 +3,8 @@
 # PNR_PARAMS_<module>  parameters at the large build, as a Tcl list of name
 #                      and value. Where a block has none, its defaults are
 #                      the large build's and its parent passes the same.
-# PNR_UTIL_<module>    core utilization in percent, default 40
+# PNR_UTIL_<module>    core utilization in percent, default 40, and 30 for
+#                      a block placed in another as a macro
 # PNR_DENSITY_<module> global placement density, default the platform's
 # PNR_DIE_<module>, PNR_CORE_<module>  die and core area (x1 y1 x2 y2, µm)
 #                      in place of the utilization
@@ -24,7 +25,7 @@
 PNR_BLOCKS = \
 	psb_bchdec_syn psb_bchenc \
 	psb_bchdec_chien psb_bchdec_bm psb_bchdec \
-	psb_fq_done psb_fq_die psb_fq_place psb_fq \
+	psb_fq_done psb_fq_die psb_fq \
 	psb_resume psb_ckpt psb_regs psb_rdma \
 	psb_fence psb_pwrmon psb_seq psb_wcq
 
@@ -41,18 +42,18 @@ PNR_HOLD_MARGIN_psb_bchdec_chien = 40
 # At 43% and the platform's density of 0.60 the placer saw 10% of its
 # routing tiles over capacity and the detailed router still had 7,000
 # violations after 50 minutes, so the cells are spread further (3% of the
-# tiles over capacity at these settings).
-PNR_UTIL_psb_bchdec_chien    = 35
-PNR_DENSITY_psb_bchdec_chien = 0.45
+# tiles over capacity at these settings). As a macro block it routes on
+# two layers fewer, so it is spread further again.
+PNR_UTIL_psb_bchdec_chien    = 25
+PNR_DENSITY_psb_bchdec_chien = 0.35
 
-# flash queue, as completion and die tables, the rest of placement, and the
-# rest of the unit
-PNR_PARAMS_psb_fq_done  = CHANNELS 16 LANES 2
-PNR_PARAMS_psb_fq_die   = CHANNELS 16 DIES 4
-PNR_PARAMS_psb_fq_place = CHANNELS 16 DIES 4 LANES 2
-PNR_MACROS_psb_fq_place = psb_fq_done psb_fq_die
-PNR_PARAMS_psb_fq       = CHANNELS 16 DIES 4 LANES 2 DECODERS 2 MAX_PAGES 2304 ENTRIES 8192
-PNR_MACROS_psb_fq       = psb_fq_place
+# flash queue, as completion and die tables and the rest of the unit. The
+# tables sit inside psb_fq_place, which is flattened into its parent,
+# because a macro block routes below M6 and cannot hold macro blocks itself.
+PNR_PARAMS_psb_fq_done = CHANNELS 16 LANES 2
+PNR_PARAMS_psb_fq_die  = CHANNELS 16 DIES 4
+PNR_PARAMS_psb_fq      = CHANNELS 16 DIES 4 LANES 2 DECODERS 2 MAX_PAGES 2304 ENTRIES 8192
+PNR_MACROS_psb_fq      = psb_fq_done psb_fq_die
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -63,6 +63,19 @@ WC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block
 BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_BC.lib)
 export SYNTH_BLACKBOXES = $(PNR_MACROS_$(PNR_UNIT))
 export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/macro_params.tcl)
+export PNR_MACRO_BLOCKS = $(PNR_MACROS_$(PNR_UNIT))
+export PDN_TCL = $(abspath $(SYN_DIR)/pdn_blocks.tcl)
+endif
+
+# A block that another one places as a macro takes the platform's grid for a
+# block, with its ring and pins on M4 and M5, and routes below M6, which is
+# left to its parent's straps.
+# Two fewer routing layers leave about a third less room for wires, so such
+# a block is spread to 30% unless its row says otherwise.
+PNR_MACRO_UNIT = $(filter $(PNR_UNIT),$(foreach block,$(PNR_BLOCKS),$(PNR_MACROS_$(block))))
+ifneq ($(PNR_MACRO_UNIT),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
 endif
 
 # Hold is repaired to 20 ps above zero, or a block's own margin. The repair
@@ -88,7 +101,7 @@ export DIE_AREA  = $(PNR_DIE_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
 export CORE_UTILIZATION =
 else
-export CORE_UTILIZATION = $(or $(PNR_UTIL_$(PNR_UNIT)),40)
+export CORE_UTILIZATION = $(or $(PNR_UTIL_$(PNR_UNIT)),$(if $(PNR_MACRO_UNIT),30,40))
 endif
 ifneq ($(PNR_UNIT),)
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/pnr_report.tcl)
