@@ -541,8 +541,9 @@ module psb_ckpt
   // shown results
   // The freeze clears the counts, renumbers the pages and takes the new
   // generation and links before seq knows whether the dump goes on. We show
-  // the values from before the freeze until seq enters DRAIN, and keep
-  // showing them after an abort.
+  // the values from before the freeze through the first cycle of DRAIN, and
+  // keep showing them after an abort. Switching on the registered flag
+  // rather than on i_drain keeps the mode off the path to the outputs.
   assign live = '{
           persisted: persisted,
           skipped: skipped,
@@ -552,7 +553,7 @@ module psb_ckpt
           links: dump_links,
           incomplete: incomplete_r
       };
-  assign shown = (kept_valid_r && !i_drain) ? kept_r : live;
+  assign shown = kept_valid_r ? kept_r : live;
 
   assign o_incomplete = shown.incomplete;
   assign o_persisted = shown.persisted;
