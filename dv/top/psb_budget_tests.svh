@@ -681,17 +681,17 @@ endtask
 
 // Journal
 
-// Reads of the journal tail at the DRAM port, by journal page: the cycles
-// of their AR transfers and of their last R beats. A read is outstanding
-// from the cycle after its AR transfer through the cycle of its last beat.
+// Reads of the journal tail at the DRAM port, by journal page, from the
+// DRAM model's record: the cycles of their AR transfers and of their last
+// R beats. A read is outstanding from the cycle after its AR transfer
+// through the cycle of its last beat.
 longint unsigned journal_asked_at[int][$];
 longint unsigned journal_done_at[int][$];
-int journal_lane_pages[MAX_LANES][$];
 
 function automatic void journal_reads_reset();
   journal_asked_at.delete();
   journal_done_at.delete();
-  for (int lane = 0; lane < MAX_LANES; lane++) journal_lane_pages[lane].delete();
+  u_dram.start_ar_records();
 endfunction
 
 // Journal page of a DRAM address, or -1 outside the dumped tail
@@ -709,24 +709,17 @@ function automatic int journal_page_at(bit [39:0] addr);
   return int'(offset / PAYLOAD_BYTES);
 endfunction
 
-always @(posedge clk) begin
-  if (!rst_n) begin
-    for (int lane = 0; lane < MAX_LANES; lane++) journal_lane_pages[lane].delete();
-  end else begin
-    if (axi_rvalid && axi_rready && axi_rlast && axi_rid < MAX_LANES &&
-        journal_lane_pages[axi_rid].size() != 0) begin
-      int page;
-      page = journal_lane_pages[axi_rid].pop_front();
-      if (page >= 0) journal_done_at[page].push_back(cycle);
-    end
-    if (axi_arvalid && axi_arready && axi_arid < MAX_LANES) begin
-      int page;
-      page = journal_page_at(axi_araddr);
-      journal_lane_pages[axi_arid].push_back(page);
-      if (page >= 0) journal_asked_at[page].push_back(cycle);
-    end
+// Sort the recorded reads of the run just ended by journal page
+function automatic void journal_reads_collect();
+  foreach (u_dram.ar_records[index]) begin
+    int page;
+    page = journal_page_at(u_dram.ar_records[index].addr);
+    if (page < 0) continue;
+    journal_asked_at[page].push_back(u_dram.ar_records[index].cycle);
+    if (u_dram.ar_records[index].done != 0)
+      journal_done_at[page].push_back(u_dram.ar_records[index].done);
   end
-end
+endfunction
 
 // Reads of a journal page outstanding in cycle at
 function automatic int journal_open_reads(int page, longint unsigned at);
@@ -784,6 +777,7 @@ task automatic journal_budget_run(string label, bit [31:0] generation, int budge
   allowed = '{EV_JOURNAL_TIMEOUT, EV_JOURNAL_TRUNC};
   budget_fault(20, targets, entries);
   wait_mode(MODE_SEALED, 2000000);
+  journal_reads_collect();
   journal_at = budget_entered(MODE_JOURNAL);
   length = budget_entered(MODE_SEAL) - journal_at;
   if (!budget_seal(cfg.generation, seal)) tb_fail($sformatf("%s: no seal on flash", label));

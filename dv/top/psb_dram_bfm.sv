@@ -33,6 +33,7 @@ module psb_dram_bfm
     longint    ready_at;
     int        beat;
     bit        stale;
+    int        record;
   } burst_t;
 
   burst_t bursts[1<<AXI_ID_W][$];
@@ -50,11 +51,13 @@ module psb_dram_bfm
   int current_id;
   int presented_id;
 
-  // Test hooks: an ARREADY stall and a record of the accepted addresses
+  // Test hooks: an ARREADY stall and a record of the accepted addresses,
+  // with the cycle of each burst's last beat taken
   typedef struct {
     int              id;
     bit [39:0]       addr;
     longint unsigned cycle;
+    longint unsigned done;
   } ar_record_t;
 
   bit ar_record_on;
@@ -68,6 +71,13 @@ module psb_dram_bfm
     ar_hold_request = cycles;
     while (ar_hold_request != 0 || cycle <= ar_hold_last) @(posedge i_clk);
   endtask
+
+  // A new record leaves the bursts still out unrecorded
+  function automatic void start_ar_records();
+    foreach (bursts[id]) foreach (bursts[id][index]) bursts[id][index].record = -1;
+    ar_records.delete();
+    ar_record_on = 1;
+  endfunction
 
   function automatic logic [DATA_W-1:0] beat_data(bit [39:0] addr);
     logic [DATA_W-1:0] data;
@@ -136,6 +146,8 @@ module psb_dram_bfm
         end else begin
           outstanding--;
           dram_bursts++;
+          if (bursts[presented_id][0].record >= 0)
+            ar_records[bursts[presented_id][0].record].done = cycle;
         end
         void'(bursts[presented_id].pop_front());
         current_id = -1;
@@ -164,9 +176,10 @@ module psb_dram_bfm
                    i_arid));
           break;
         end
-        bursts[i_arid].push_back(
-            '{i_araddr, longint'(cycle) + stream.range(dram_latency_max, dram_latency_min), 0, 0});
-        if (ar_record_on) ar_records.push_back('{int'(i_arid), i_araddr, cycle});
+        bursts[i_arid].push_back('{i_araddr,
+                                  longint'(cycle) + stream.range(dram_latency_max, dram_latency_min),
+                                  0, 0, ar_record_on ? ar_records.size() : -1});
+        if (ar_record_on) ar_records.push_back('{int'(i_arid), i_araddr, cycle, 0});
         outstanding++;
         if (outstanding > dram_max_outstanding) dram_max_outstanding = outstanding;
         if (outstanding > MAX_READS) tb_error($sformatf("%0d reads outstanding", outstanding));

@@ -827,8 +827,7 @@ task automatic test_reset_stale_reads();
            reset_end_cycle - reset_start - 2, stale_reads, either(held, "waiting", "not waiting"));
   if (stale_reads == 0) tb_error("no read was out at the reset");
   if (!held) tb_error("no beat was waiting when the reset ended");
-  u_dram.ar_records.delete();
-  u_dram.ar_record_on = 1;
+  u_dram.start_ar_records();
 
   // every beat of the old reads taken and dropped
   start = cycle;

@@ -727,8 +727,7 @@ task automatic test_large_read_turns();
 
   // stalls at 1/8, 3/8 and 5/8 of the 94 or so data pages, with dozens of
   // data pages still to come after each
-  u_dram.ar_records.delete();
-  u_dram.ar_record_on = 1;
+  u_dram.start_ar_records();
   stalls = 0;
   fork
     fault_until_sealed(4000000, cycles);
@@ -959,8 +958,7 @@ task automatic test_large_first_tie();
         setup = $sformatf("%0d entries, %0d journal and %0d bitmap pages",
                           entries_list[entry_index], dump.journal_pages, dump.bitmap_pages);
 
-        u_dram.ar_records.delete();
-        u_dram.ar_record_on = 1;
+        u_dram.start_ar_records();
         u_pmic.power_fail(2'b01);
         start = cycle;
         while (u_dram.ar_records.size() < 2) begin
@@ -1070,74 +1068,6 @@ task automatic test_large_resume_deep_blocks();
                       flash_read_time + FLASH_READ_EXTRA);
   end
 endtask
-
-// Flash reads at the ports with the cycles of their beats
-
-typedef struct {
-  bit [26:0]       addr;
-  bit              full;
-  longint unsigned command;
-  longint unsigned first_valid;
-  longint unsigned status_valid;
-  longint unsigned status;
-} port_read_t;
-
-port_read_t port_reads[$];
-longint unsigned port_beats[int][$];
-int port_beat_wait[MAX_CHANNELS][$];
-int port_status_wait[int];
-bit port_watch_on;
-
-always @(posedge clk) begin
-  if (!rst_n) begin
-    for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
-    port_status_wait.delete();
-  end else if (port_watch_on) begin
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      int index;
-      int key;
-      if (fr_tvalid[chan] && port_beat_wait[chan].size() != 0) begin
-        index = port_beat_wait[chan][0];
-        if (port_reads[index].first_valid == 0) port_reads[index].first_valid = cycle;
-        if (fr_tready[chan]) begin
-          port_beats[index].push_back(cycle);
-          if (fr_tlast[chan]) void'(port_beat_wait[chan].pop_front());
-        end
-      end
-      key = chan * 256 + int'(fc_sts[chan].tag);
-      if (fc_sts_valid[chan] && port_status_wait.exists(key)) begin
-        index = port_status_wait[key];
-        if (port_reads[index].status_valid == 0) port_reads[index].status_valid = cycle;
-        if (fc_sts_ready[chan]) begin
-          port_reads[index].status = cycle;
-          port_status_wait.delete(key);
-        end
-      end
-      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
-        index = port_reads.size();
-        port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
-                                          fc_cmd[chan].page),
-                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0});
-        port_beat_wait[chan].push_back(index);
-        port_status_wait[chan*256+int'(fc_cmd[chan].tag)] = index;
-      end
-    end
-  end
-end
-
-function automatic void clear_port_reads();
-  port_reads.delete();
-  port_beats.delete();
-endfunction
-
-function automatic longint unsigned first_beat(int read);
-  return port_beats.exists(read) && port_beats[read].size() != 0 ? port_beats[read][0] : 0;
-endfunction
-
-function automatic longint unsigned last_beat(int read);
-  return port_beats.exists(read) && port_beats[read].size() != 0 ?
-      port_beats[read][port_beats[read].size()-1] : 0;
-endfunction
 
 // Read time of a channel as the pass 2 bound counts it, from the command to
 // the first beat and from the last beat to the status offered. The fastest
@@ -1341,8 +1271,7 @@ task automatic edge_run(int walk_read_time, int phase, ref int hits[string],
   longint unsigned start;
   bit first_page;
   flash_chan_read_time[EDGE_WALK_CHAN] = walk_read_time;
-  clear_port_reads();
-  port_watch_on = 1;
+  start_port_reads();
   drain_log(seen);
   while (cycle % CHANNELS != phase) @(posedge clk);
   start = cycle;
@@ -1515,8 +1444,7 @@ task automatic test_large_resume_read_times();
   preload_dump(dump, blocks, where);
   scan = blocks;
   restart_for_resume(scan);
-  clear_port_reads();
-  port_watch_on = 1;
+  start_port_reads();
   drain_log(seen);
   large_resume(scan, 1, 0);
   port_watch_on = 0;
@@ -1610,8 +1538,7 @@ task automatic test_large_resume_lapse_die();
   preload_dump(dump, blocks, where);
   scan = blocks;
   restart_for_resume(scan);
-  clear_port_reads();
-  port_watch_on = 1;
+  start_port_reads();
   drain_log(seen);
   large_resume(scan, 1, 0);
   port_watch_on = 0;
@@ -1655,16 +1582,16 @@ function automatic void split_pass2(ref pass2_run_t runs[$]);
   runs.delete();
   in_pass2  = 0;
   seal_seen = 0;
-  foreach (read_records[index]) begin
-    if (read_records[index].trailer) begin
+  foreach (port_reads[index]) begin
+    if (!port_reads[index].full) begin
       if (seal_seen && !in_pass2) begin
-        run = '{read_records[index].cmd_cycle, 0, 0, 0};
+        run = '{port_reads[index].command, 0, 0, 0};
         in_pass2 = 1;
       end
       if (in_pass2) run.trailers += 1;
-    end else if (holds_seal(read_records[index].addr)) begin
+    end else if (holds_seal(port_reads[index].addr)) begin
       if (in_pass2) begin
-        run.seal_copy_cycle = read_records[index].cmd_cycle;
+        run.seal_copy_cycle = port_reads[index].command;
         runs.push_back(run);
       end
       seal_seen = 1;
@@ -1675,9 +1602,9 @@ function automatic void split_pass2(ref pass2_run_t runs[$]);
       tb_error($sformatf(
                "full read of %s in cycle %0d outside pass 2",
                addr_text(
-                   read_records[index].addr
+                   port_reads[index].addr
                ),
-               read_records[index].cmd_cycle
+               port_reads[index].command
                ));
     end
   end
@@ -1762,9 +1689,9 @@ task automatic fallback_resume(output pass2_run_t runs[$], output longint unsign
                                input int passes = 2);
   restart_for_resume(scan);
   resume_done_cycle(done_at);
-  start_read_records();
+  start_port_reads();
   large_resume(scan, 1, 1);
-  read_record_on = 0;
+  port_watch_on = 0;
   resume_done_cycle(done_at);
   split_pass2(runs);
   if (done_at == 0) tb_error("no RESUME_DONE in the event log");
@@ -1857,7 +1784,7 @@ task automatic test_large_slow_status();
   pass2_run_t runs[$];
   longint unsigned done_at;
   longint unsigned last_status;
-  longint unsigned last_beat;
+  longint unsigned final_beat;
   int early;
   int pairs;
   int first_full;
@@ -1879,21 +1806,21 @@ task automatic test_large_slow_status();
     );
 
   last_status = 0;
-  last_beat   = 0;
-  first_full  = read_records.size();
-  foreach (read_records[index]) begin
-    if (read_records[index].last_beat_cycle == 0 || read_records[index].sts_cycle == 0)
+  final_beat  = 0;
+  first_full  = port_reads.size();
+  foreach (port_reads[index]) begin
+    if (last_beat(index) == 0 || port_reads[index].status == 0)
       tb_error($sformatf(
                "read of %s commanded in cycle %0d has no last beat or status",
                addr_text(
-                   read_records[index].addr
+                   port_reads[index].addr
                ),
-               read_records[index].cmd_cycle
+               port_reads[index].command
                ));
-    if (read_records[index].sts_cycle > last_status) last_status = read_records[index].sts_cycle;
-    if (read_records[index].last_beat_cycle > last_beat)
-      last_beat = read_records[index].last_beat_cycle;
-    if (!read_records[index].trailer && index < first_full) first_full = index;
+    if (port_reads[index].status > last_status) last_status = port_reads[index].status;
+    if (last_beat(index) > final_beat)
+      final_beat = last_beat(index);
+    if (port_reads[index].full && index < first_full) first_full = index;
   end
 
   // pass 1: a trailer read followed by one on a die that was free at its
@@ -1901,20 +1828,20 @@ task automatic test_large_slow_status();
   pairs = 0;
   early = 0;
   for (int index = 0; index + 1 < first_full; index++) begin
-    read_record_t read;
-    read_record_t next;
+    port_read_t read;
+    port_read_t next;
     bit die_free;
-    read = read_records[index];
-    next = read_records[index+1];
+    read = port_reads[index];
+    next = port_reads[index+1];
     if (next.addr[26:21] == read.addr[26:21]) continue;
     die_free = 1;
     for (int earlier = 0; earlier < index; earlier++)
-    if (read_records[earlier].addr[26:21] == next.addr[26:21] &&
-          read_records[earlier].sts_cycle >= read.last_beat_cycle)
+    if (port_reads[earlier].addr[26:21] == next.addr[26:21] &&
+          port_reads[earlier].status >= last_beat(index))
       die_free = 0;
     if (!die_free) continue;
     pairs++;
-    if (next.cmd_cycle < read.sts_cycle) early++;
+    if (next.command < read.status) early++;
     else
       tb_error($sformatf(
                "trailer read of %s waited for the status of %s: last beat %0d, status %0d, next command %0d",
@@ -1924,9 +1851,9 @@ task automatic test_large_slow_status();
                addr_text(
                    read.addr
                ),
-               read.last_beat_cycle,
-               read.sts_cycle,
-               next.cmd_cycle
+               last_beat(index),
+               read.status,
+               next.command
                ));
   end
   $display(
@@ -1937,38 +1864,38 @@ task automatic test_large_slow_status();
   // seal copies alone from command to last beat, and the first copy of
   // generation 4 meeting an open page read of generation 5
   met = 0;
-  foreach (read_records[index]) begin
-    read_record_t copy;
-    copy = read_records[index];
-    if (copy.trailer || !holds_seal(copy.addr)) continue;
-    foreach (read_records[other]) begin
+  foreach (port_reads[index]) begin
+    port_read_t copy;
+    copy = port_reads[index];
+    if (!copy.full || !holds_seal(copy.addr)) continue;
+    foreach (port_reads[other]) begin
       if (other == index) continue;
-      if (read_records[other].cmd_cycle <= copy.last_beat_cycle &&
-          read_records[other].last_beat_cycle >= copy.cmd_cycle)
+      if (port_reads[other].command <= last_beat(index) &&
+          last_beat(other) >= copy.command)
         tb_error($sformatf(
                  "read of %s in cycles %0d to %0d beside seal copy %s in %0d to %0d",
                  addr_text(
-                     read_records[other].addr
+                     port_reads[other].addr
                  ),
-                 read_records[other].cmd_cycle,
-                 read_records[other].last_beat_cycle,
+                 port_reads[other].command,
+                 last_beat(other),
                  addr_text(
                      copy.addr
                  ),
-                 copy.cmd_cycle,
-                 copy.last_beat_cycle
+                 copy.command,
+                 last_beat(index)
                  ));
-      if (runs.size() == 2 && copy.cmd_cycle == runs[0].seal_copy_cycle &&
-          !read_records[other].trailer && !holds_seal(
-              read_records[other].addr
-          ) && read_records[other].cmd_cycle < copy.cmd_cycle &&
-              read_records[other].sts_cycle > copy.cmd_cycle) begin
+      if (runs.size() == 2 && copy.command == runs[0].seal_copy_cycle &&
+          port_reads[other].full && !holds_seal(
+              port_reads[other].addr
+          ) && port_reads[other].command < copy.command &&
+              port_reads[other].status > copy.command) begin
         met++;
         $display(
             "[%0d] seal copy %s commanded in cycle %0d, page read of %s open from %0d, last beat %0d, status %0d",
-            cycle, addr_text(copy.addr), copy.cmd_cycle, addr_text(read_records[other].addr),
-            read_records[other].cmd_cycle, read_records[other].last_beat_cycle,
-            read_records[other].sts_cycle);
+            cycle, addr_text(copy.addr), copy.command, addr_text(port_reads[other].addr),
+            port_reads[other].command, last_beat(other),
+            port_reads[other].status);
       end
     end
   end
@@ -1978,20 +1905,20 @@ task automatic test_large_slow_status();
   // until then, so the next page read of that channel is commanded only
   // after the status of the one before
   pairs = 0;
-  foreach (read_records[index]) begin
-    read_record_t page;
-    page = read_records[index];
-    if (page.trailer || holds_seal(page.addr)) continue;
-    for (int next = index + 1; next < read_records.size(); next++) begin
-      if (read_records[next].trailer || holds_seal(read_records[next].addr) ||
-          read_records[next].addr[26:23] != page.addr[26:23])
+  foreach (port_reads[index]) begin
+    port_read_t page;
+    page = port_reads[index];
+    if (!page.full || holds_seal(page.addr)) continue;
+    for (int next = index + 1; next < port_reads.size(); next++) begin
+      if (!port_reads[next].full || holds_seal(port_reads[next].addr) ||
+          port_reads[next].addr[26:23] != page.addr[26:23])
         continue;
       pairs++;
-      if (read_records[next].cmd_cycle <= page.sts_cycle)
+      if (port_reads[next].command <= page.status)
         tb_error($sformatf(
                  "page read of %s commanded in cycle %0d, the page read of %s on its channel had its status in %0d",
-                 addr_text(read_records[next].addr), read_records[next].cmd_cycle,
-                 addr_text(page.addr), page.sts_cycle));
+                 addr_text(port_reads[next].addr), port_reads[next].command,
+                 addr_text(page.addr), page.status));
       break;
     end
   end
@@ -2000,8 +1927,8 @@ task automatic test_large_slow_status();
 
   // the end of RESUME after the last status
   $display("[%0d] last beat of any read in cycle %0d, last status %0d, RESUME_DONE %0d", cycle,
-           last_beat, last_status, done_at);
-  if (last_status <= last_beat + PASS2_VERDICT + PASS2_END)
+           final_beat, last_status, done_at);
+  if (last_status <= final_beat + PASS2_VERDICT + PASS2_END)
     tb_error("the last status came too soon to outlast the verdicts");
   if (done_at <= last_status || done_at > last_status + 3)
     tb_error(

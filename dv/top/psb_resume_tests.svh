@@ -527,56 +527,74 @@ task automatic test_resume_unplaced();
   resume_and_check(scan, 1);
 endtask
 
-// Flash reads at the ports, with the cycles of their last beat and of the
-// status taken
+// Flash reads at the ports with the cycles of their beats
 
 typedef struct {
   bit [26:0]       addr;
-  bit              trailer;
-  longint unsigned cmd_cycle;
-  longint unsigned last_beat_cycle;
-  longint unsigned sts_cycle;
-} read_record_t;
+  bit              full;
+  longint unsigned command;
+  longint unsigned first_valid;
+  longint unsigned status_valid;
+  longint unsigned status;
+} port_read_t;
 
-read_record_t read_records[$];
-int read_record_open[int];
-int read_record_beats[MAX_CHANNELS][$];
-bit read_record_on;
-
-function automatic void start_read_records();
-  read_records.delete();
-  read_record_open.delete();
-  for (int chan = 0; chan < MAX_CHANNELS; chan++) read_record_beats[chan].delete();
-  read_record_on = 1;
-endfunction
+port_read_t port_reads[$];
+longint unsigned port_beats[int][$];
+int port_beat_wait[MAX_CHANNELS][$];
+int port_status_wait[int];
+bit port_watch_on;
 
 always @(posedge clk) begin
-  if (read_record_on && rst_n) begin
+  if (!rst_n) begin
+    for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
+    port_status_wait.delete();
+  end else if (port_watch_on) begin
     for (int chan = 0; chan < CHANNELS; chan++) begin
+      int index;
       int key;
-
-      // a channel returns read data in command order
-      if (fr_tvalid[chan] && fr_tready[chan] && fr_tlast[chan] &&
-          read_record_beats[chan].size() != 0)
-        read_records[read_record_beats[chan].pop_front()].last_beat_cycle = cycle;
-      if (fc_sts_valid[chan] && fc_sts_ready[chan]) begin
-        key = chan * 256 + int'(fc_sts[chan].tag);
-        if (read_record_open.exists(key)) begin
-          read_records[read_record_open[key]].sts_cycle = cycle;
-          read_record_open.delete(key);
+      if (fr_tvalid[chan] && port_beat_wait[chan].size() != 0) begin
+        index = port_beat_wait[chan][0];
+        if (port_reads[index].first_valid == 0) port_reads[index].first_valid = cycle;
+        if (fr_tready[chan]) begin
+          port_beats[index].push_back(cycle);
+          if (fr_tlast[chan]) void'(port_beat_wait[chan].pop_front());
+        end
+      end
+      key = chan * 256 + int'(fc_sts[chan].tag);
+      if (fc_sts_valid[chan] && port_status_wait.exists(key)) begin
+        index = port_status_wait[key];
+        if (port_reads[index].status_valid == 0) port_reads[index].status_valid = cycle;
+        if (fc_sts_ready[chan]) begin
+          port_reads[index].status = cycle;
+          port_status_wait.delete(key);
         end
       end
       if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
-        key = chan * 256 + int'(fc_cmd[chan].tag);
-        read_record_open[key] = read_records.size();
-        read_record_beats[chan].push_back(read_records.size());
-        read_records.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
-                                            fc_cmd[chan].page),
-                                 fc_cmd[chan].op == FOP_READ_TRAILER, cycle, 0, 0});
+        index = port_reads.size();
+        port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
+                                          fc_cmd[chan].page),
+                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0});
+        port_beat_wait[chan].push_back(index);
+        port_status_wait[chan*256+int'(fc_cmd[chan].tag)] = index;
       end
     end
   end
 end
+
+function automatic void start_port_reads();
+  port_reads.delete();
+  port_beats.delete();
+  port_watch_on = 1;
+endfunction
+
+function automatic longint unsigned first_beat(int read);
+  return port_beats.exists(read) && port_beats[read].size() != 0 ? port_beats[read][0] : 0;
+endfunction
+
+function automatic longint unsigned last_beat(int read);
+  return port_beats.exists(read) && port_beats[read].size() != 0 ?
+      port_beats[read][port_beats[read].size()-1] : 0;
+endfunction
 
 // Page reads followed on their die by a trailer read further on in the same
 // block, which is the walk going on after a page of its own block was
@@ -585,20 +603,20 @@ end
 function automatic int trailers_behind_pages(string label);
   int found;
   found = 0;
-  foreach (read_records[index]) begin
-    if (read_records[index].trailer) continue;
-    for (int later = index + 1; later < read_records.size(); later++) begin
-      if (read_records[later].addr[26:21] != read_records[index].addr[26:21]) continue;
-      if (read_records[later].trailer && read_records[later].addr[20:9] ==
-          read_records[index].addr[20:9] && read_records[later].addr[8:0] >
-          read_records[index].addr[8:0]) begin
+  foreach (port_reads[index]) begin
+    if (!port_reads[index].full) continue;
+    for (int later = index + 1; later < port_reads.size(); later++) begin
+      if (port_reads[later].addr[26:21] != port_reads[index].addr[26:21]) continue;
+      if (!port_reads[later].full && port_reads[later].addr[20:9] ==
+          port_reads[index].addr[20:9] && port_reads[later].addr[8:0] >
+          port_reads[index].addr[8:0]) begin
         found++;
-        if (read_records[index].sts_cycle == 0 ||
-            read_records[later].cmd_cycle <= read_records[index].sts_cycle)
+        if (port_reads[index].status == 0 ||
+            port_reads[later].command <= port_reads[index].status)
           tb_error($sformatf("%s: trailer read of %s in cycle %0d, page read of %s open till %0d",
-                             label, addr_text(read_records[later].addr),
-                             read_records[later].cmd_cycle, addr_text(read_records[index].addr),
-                             read_records[index].sts_cycle));
+                             label, addr_text(port_reads[later].addr),
+                             port_reads[later].command, addr_text(port_reads[index].addr),
+                             port_reads[index].status));
       end
       break;
     end
@@ -639,14 +657,14 @@ task automatic test_resume_read_order();
     int full;
     label = (run == 0) ? "read status fail set" : "second RESUME without a reset";
     flash_read_fail_pct = (run == 0) ? 100 : 0;
-    start_read_records();
+    start_port_reads();
     resume_and_check(scan, 1);
-    read_record_on = 0;
+    port_watch_on = 0;
     behind = trailers_behind_pages(label);
     full = 0;
-    foreach (read_records[index]) if (!read_records[index].trailer) full++;
+    foreach (port_reads[index]) if (port_reads[index].full) full++;
     $display("[%0d] %s: %0d reads, %0d of them in full, %0d trailer reads behind a page read of their block",
-             cycle, label, read_records.size(), full, behind);
+             cycle, label, port_reads.size(), full, behind);
     if (behind == 0) tb_error($sformatf("%s: the walk never went on behind a page read", label));
   end
   flash_read_fail_pct = 0;
