@@ -38,7 +38,7 @@ can change the following settings, each named with the module as suffix
      - none, where the defaults of the module are the large build's
    * - ``PNR_UTIL_<module>``
      - core utilization (%)
-     - 40
+     - 40, and 30 for a block placed in another as a macro
    * - ``PNR_DENSITY_<module>``
      - global placement density
      - the platform's, 0.60
@@ -76,13 +76,24 @@ The decoder is laid out as four blocks: the syndromes (``psb_bchdec_syn``),
 the Berlekamp-Massey block (``psb_bchdec_bm``), the Chien search with its 32
 lanes (``psb_bchdec_chien``), and ``psb_bchdec`` itself, which holds the
 chunk buffer, the output FIFO and the control and takes the other three as
-macros. The placement of the flash queue is split into its completion
-tracking (``psb_fq_done``), its die state (``psb_fq_die``) and the rest of
-placement (``psb_fq_place``, which takes the first two as macros).
-``psb_fq`` holds the pool, routing and reads around ``psb_fq_place``. One
+macros. The flash queue is laid out as its completion tracking
+(``psb_fq_done``), its die state (``psb_fq_die``) and ``psb_fq``, which
+takes the first two as macros and holds the rest of placement
+(``psb_fq_place``, flattened into it), the pool, routing and reads. One
 encoder lane (``psb_bchenc``) contains its parity network (``psb_bch_enc``,
 4,288 cells) and the CRC. The other units are laid out whole, and
 ``syn/blocks.mk`` lists each block after the blocks it contains.
+
+A block that is placed in another as a macro is built for that. It takes
+the platform's grid for a block (``BLOCK_grid_strategy.tcl``, a ring on M4
+and M5 and supply pins on M5), and its signals route on M2 to M5 only, so
+its abstract leaves M6 and above free. Its utilization is 30% rather than
+40%, because it has two routing layers fewer. The parent takes the grid of
+``syn/pdn_blocks.tcl``: straps on M5 and M6, M6 straps dropping onto the
+M5 pins of the macro blocks, and M5 straps onto the M4 supply pins of the
+fakeram macros. A block cannot be both, because a macro block has no
+layers left above its own grid for the straps of blocks inside it. So
+``psb_fq_place`` is not a block of its own.
 
 Constraints of a unit block
 ---------------------------
@@ -458,6 +469,11 @@ out again with the current SDC it passes with +9.4 ps of BC hold, its tree
 at 94.6 to 110.3 ps at BC and 164.1 to 188.6 ps at WC (37 minutes on a
 faster machine, 7.2 GB).
 
+As a macro block (block grid, routing on M2 to M5, 30% utilization) it
+passes too, with the figures of the table: +16.5 ps of BC hold and +24.3 ps
+at its own tree. The die grew from 6,920 to 9,213 µm², and the run took 56
+minutes at a peak of 8.0 GB beside another layout.
+
 psb_fq_die
 ~~~~~~~~~~
 
@@ -488,7 +504,10 @@ With the 40 ps margin and the same RTL and settings otherwise, the third
 layout passes. The run took 23 minutes at a peak of 6.9 GB, and the worst
 slack is +13.5 ps of BC hold (+33.1 ps at its own clock latency). The fourth,
 with the current SDC, passes with +13.6 ps of BC hold, its tree at 81.5 to
-102.7 ps at BC and 144.6 to 178.2 ps at WC (26 minutes, 6.5 GB).
+102.7 ps at BC and 144.6 to 178.2 ps at WC (26 minutes, 6.5 GB). The fifth
+is its run as a macro block, at the same 30% and routing on M2 to M5. It
+passes with +12.0 ps of BC hold and +32.1 ps at its own tree (36 minutes,
+6.7 GB).
 
 psb_fq_place
 ~~~~~~~~~~~~

@@ -232,7 +232,9 @@ check alone. The flow works in `$(BUILD)/pnr`. Each block of
 the fakeram macros of `make synth`. One run holds about 60,000 cells in
 24 GB, so the decoder and the flash queue are laid out as their large
 submodules first and then as the rest of the unit with those submodules as
-macros. One decoder and one encoder lane are laid out.
+macros. A block placed as a macro gets the platform's power grid for a block
+and routes below M6, and its parent takes the grid of `syn/pdn_blocks.tcl`
+over it. One decoder and one encoder lane are laid out.
 
 The ports of a block face other units, so the SDC times them against a
 virtual clock (`unit_clock`) whose early and late source latencies stand for
@@ -264,8 +266,8 @@ are in picoseconds. The method in full and the history of each block are in
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see `doc/layout.rst` |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not laid out, because `psb_bchdec_chien` does not pass and the power grid of a parent block is not set up |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 6,920 | 42% | +213.6 | +61.0 | +400.3 | +9.4 | +22.1 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +212.4 | +62.5 | +1,031.2 | +13.6 | +33.9 | 0 | 0 | pass |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 32% | +181.3 | +78.5 | +383.8 | +16.5 | +24.3 | 0 | 0 | pass |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | stopped in the power grid of the floorplan over its macro blocks (PDN-0006) |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not laid out, because `psb_fq_place` is not |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
