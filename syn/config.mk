@@ -65,6 +65,8 @@ export SYNTH_BLACKBOXES = $(PNR_MACROS_$(PNR_UNIT))
 export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/macro_params.tcl)
 export PNR_MACRO_BLOCKS = $(PNR_MACROS_$(PNR_UNIT))
 export PDN_TCL = $(abspath $(SYN_DIR)/pdn_blocks.tcl)
+# room between core and die for the ring of that grid, 1.66 µm wide
+export CORE_MARGIN = 2
 endif
 
 # A block that another one places as a macro takes the platform's grid for a
