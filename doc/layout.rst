@@ -357,6 +357,9 @@ BC hold, and its tree came out at 62.3 to 75.8 ps at BC and 110.1 to
 after global routing, most of them on the syndrome outputs. Those come
 straight from flops and must hold until the late unit clock.
 
+As a macro block, at 30% and routing on M2 to M5, it passes with +1.9 ps of
+BC hold and +51.8 ps at its own tree (11 minutes, 3.1 GB).
+
 psb_bchenc
 ~~~~~~~~~~
 
