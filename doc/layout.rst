@@ -300,9 +300,8 @@ buffer (386 cells). The logic of the top level (4,149 cells in the ``make
 synth`` run) and the assembled top are not laid out.
 
 Every block of the table with figures was laid out with the current SDC,
-except ``psb_bchdec_bm`` and ``psb_bchdec_chien``. Their runs came before
-the reset moved to the unit clock and the outputs got their own capture
-clock, at 60 and 123 ps and at 152 and 292 ps. The "Own latency" figure is
+except ``psb_bchdec_bm``. Its run came before the reset moved to the unit
+clock and the outputs got their own capture clock, at 60 and 123 ps. The "Own latency" figure is
 the re-timing at the block's own tree that ``syn/pnr_report.tcl`` does after
 the run.
 
@@ -374,12 +373,13 @@ at the slow corner.
 psb_bchdec_chien
 ~~~~~~~~~~~~~~~~
 
-The Chien search has a much deeper clock tree than the default figures. We
-lay it out at 35% utilization and a placement density of 0.45. At 43% and
-the platform's density of 0.60 the placer left about 10% of its routing
-tiles over capacity by its own estimate, and at the current settings 3%.
+The Chien search has a much deeper clock tree than the default figures. It
+was first laid out at 35% utilization and a placement density of 0.45,
+because at 43% and the platform's density of 0.60 the placer left about 10%
+of its routing tiles over capacity by its own estimate (3% at 35%). As a
+macro block it routes on two layers fewer and is laid out at 25% and 0.35.
 It is timed at 143 and 286 ps, with its outputs captured at 181 ps, and a
-hold margin of 40 ps, and that run has not been made yet.
+hold margin of 40 ps, and with those settings it passes.
 
 .. list-table::
    :header-rows: 1
@@ -408,6 +408,12 @@ hold margin of 40 ps, and that run has not been made yet.
      - 0.45
      - 152 and 292
      - routed, BC hold -4.4 ps at ``o_res_mask[30]``
+   * - fourth, as a macro block
+     - registered
+     - 25%
+     - 0.35
+     - 143 and 286, outputs at 181
+     - passes
 
 In the first layout the tree came out at 141 to 174 ps at BC and 225 to
 265 ps at WC after global routing. Timed against 60 and 123 ps, the
@@ -451,6 +457,15 @@ Timed at the insertion delays of the routed tree (143 to 181 ps at BC and
 being +30.9 ps of BC hold. Re-timed on the same routed design with the two
 figures that ``syn/blocks.mk`` now holds, 143 and 286 ps, every slack is
 positive, but BC hold at ``o_res_mask[30]`` is only +1.6 ps.
+
+The fourth layout is the block built as a macro, with the block grid,
+routing on M2 to M5 only, the current SDC and the 40 ps hold margin. With
+the two layers gone the detailed router needed far more effort: it went
+from 9,472 violations after its first pass to none after eight more, and
+the run took 89 minutes at a peak of 17.4 GB, the most of any block so far.
+Every slack is positive, the worst being +10.4 ps of BC hold. Its tree came
+out at 148.3 to 186.7 ps at BC and 238.5 to 290.9 ps at WC, and at those
+figures the worst slack is +4.7 ps of BC hold.
 
 psb_bchdec_bm
 ~~~~~~~~~~~~~

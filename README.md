@@ -252,9 +252,8 @@ until its first run has measured its tree. Hold repair aims 20 ps above
 zero, and 40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
 Every block of the table with figures was laid out with the current SDC,
-except `psb_bchdec_bm` and `psb_bchdec_chien`, whose runs came before it (at
-60 and 123 ps and at 152 and 292 ps, with the reset timed against the ideal
-clock edge). The "Own latency" column is the re-timing at the block's own
+except `psb_bchdec_bm`, whose run came before it (at 60 and 123 ps, with
+the reset timed against the ideal clock edge). The "Own latency" column is the re-timing at the block's own
 tree, corner by corner, that `syn/pnr_report.tcl` does after the run. Slacks
 are in picoseconds. The method in full and the history of each block are in
 `doc/layout.rst`.
@@ -263,7 +262,7 @@ are in picoseconds. The method in full and the history of each block are in
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 2,637 | 34% | +208.7 | +56.3 | +407.4 | +1.9 | +51.8 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 14,332 | 37% | +917.5 | +71.0 | +1,292.4 | -4.4 | +30.9 | 0 | 0 | failed BC hold by 4.4 ps at `o_res_mask[30]`, see `doc/layout.rst` |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 20,101 | 27% | +796.4 | +78.6 | +1,226.7 | +10.4 | +4.7 | 0 | 0 | pass |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not laid out, because `psb_bchdec_chien` does not pass and the power grid of a parent block is not set up |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 32% | +181.3 | +78.5 | +383.8 | +16.5 | +24.3 | 0 | 0 | pass |
@@ -284,7 +283,6 @@ are in picoseconds. The method in full and the history of each block are in
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout of `psb_bchdec_chien` | misses BC hold by 4.4 ps at `o_res_mask[30]` in its best run (the third), and has not been run with its 40 ps hold margin and its outputs captured at its fast corner figure |
 | Layout of `psb_bchdec`, `psb_fq_place` and `psb_fq` | not laid out. A parent block gets through synthesis with its macro blocks, but its power grid stops in the floorplan (PDN-0006), because the macro blocks were laid out with the grid and routing layers of a stand-alone block (`doc/layout.rst`) |
 | Layout of `psb_ckpt` | its first run, at the default figures, routes clean and meets them, but re-timed at its own tree (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps at WC) it misses WC setup by 93.9 ps on a path from `i_drain` to `o_persisted[13]` with no flop between, and BC hold by 20.9 ps. One attempt made |
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
