@@ -335,6 +335,13 @@ the tree at WC on top of both 40% budgets, and a second run at the block's
 own figures cannot repair it. It needs a register on that output or on the
 input in the RTL first.
 
+The ``DUMP_`` outputs now switch from the kept results to the live ones on
+the registered flag alone, one cycle into DRAIN, so ``i_drain`` no longer
+reaches any output. The interface allows that cycle, because those
+registers may change anywhere in DRAIN, JOURNAL or SEAL. The second layout,
+on that RTL and at the block's own figures (133, 376 and 243 ps in
+``syn/blocks.mk``), has not been run.
+
 psb_resume
 ~~~~~~~~~~
 

@@ -270,7 +270,7 @@ are in picoseconds. The method in full and the history of each block are in
 | `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | stopped in the power grid of the floorplan over its macro blocks (PDN-0006) |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not laid out, because `psb_fq_place` is not |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,956 | 26 | 31,669 | 42% | +4.7 | +68.6 | +289.0 | +21.6 | -93.9 | 0 | 0 | failed at its own clock tree: WC setup -93.9 ps from `i_drain` to `o_persisted[13]`, and BC hold -20.9 ps |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,956 | 26 | 31,669 | 42% | +4.7 | +68.6 | +289.0 | +21.6 | -93.9 | 0 | 0 | failed at its own clock tree: WC setup -93.9 ps from `i_drain` to `o_persisted[13]`, and BC hold -20.9 ps, on the RTL before `i_drain` was taken off the outputs |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | failed BC hold by 20.2 ps at `o_axi_arvalid` against the unit clock figures of its first run, passes at its own routed tree |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
@@ -284,7 +284,7 @@ are in picoseconds. The method in full and the history of each block are in
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout of `psb_bchdec`, `psb_fq_place` and `psb_fq` | not laid out. A parent block gets through synthesis with its macro blocks, but its power grid stops in the floorplan (PDN-0006), because the macro blocks were laid out with the grid and routing layers of a stand-alone block (`doc/layout.rst`) |
-| Layout of `psb_ckpt` | its first run, at the default figures, routes clean and meets them, but re-timed at its own tree (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps at WC) it misses WC setup by 93.9 ps on a path from `i_drain` to `o_persisted[13]` with no flop between, and BC hold by 20.9 ps. One attempt made |
+| Layout of `psb_ckpt` | its first run, at the default figures, routes clean and meets them, but re-timed at its own tree (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps at WC) it misses WC setup by 93.9 ps on a path from `i_drain` to `o_persisted[13]` with no flop between, and BC hold by 20.9 ps. The RTL now keeps `i_drain` off every output. One attempt made, the second, on that RTL at the block's own figures, not yet |
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
 | Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48. At full size (`measure-resume-fast`, 2,188 pages read in full, 40 cycles of read time) pass 2 takes 9,280,898 cycles (29.0 ms), 0.99 times the 9,329,632 cycles that one decoder needs for its input alone, with decoder 0 taking 2,083 of the page reads. The whole resume takes 29.8 ms there and 193.6 ms at a read time of 25 µs |
