@@ -63,6 +63,8 @@ WC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block
 BC_BLOCK_LIBS = $(foreach block,$(PNR_MACROS_$(PNR_UNIT)),$(PNR_RESULTS)/$(block)/base/$(block)_BC.lib)
 export SYNTH_BLACKBOXES = $(PNR_MACROS_$(PNR_UNIT))
 export SYNTH_CANONICALIZE_TCL = $(abspath $(SYN_DIR)/macro_params.tcl)
+# The flow clears SYNTH_BLACKBOXES outside synthesis, so the power grid
+# script gets the names of the macro blocks under a name of our own.
 export PNR_MACRO_BLOCKS = $(PNR_MACROS_$(PNR_UNIT))
 export PDN_TCL = $(abspath $(SYN_DIR)/pdn_blocks.tcl)
 # room between core and die for the ring of that grid, 1.66 µm wide
