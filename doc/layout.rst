@@ -55,6 +55,9 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_HOLD_MARGIN_<module>``
      - hold slack that repair aims for (ps)
      - 20
+   * - ``PNR_HALO_<module>``
+     - halo around each macro (x y, µm)
+     - 2 2
 
 Partition
 ---------

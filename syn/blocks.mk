@@ -16,6 +16,7 @@
 #                      60 123 (psb_bchdec_syn), and optionally the latest BC
 #                      figure as the outputs' late capture edge
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
+# PNR_HALO_<module>    halo around each macro (x y, µm), default 2 2
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -54,6 +55,11 @@ PNR_PARAMS_psb_fq_done = CHANNELS 16 LANES 2
 PNR_PARAMS_psb_fq_die  = CHANNELS 16 DIES 4
 PNR_PARAMS_psb_fq      = CHANNELS 16 DIES 4 LANES 2 DECODERS 2 MAX_PAGES 2304 ENTRIES 8192
 PNR_MACROS_psb_fq      = psb_fq_done psb_fq_die
+# With halos of 2 µm the macro placer lined up the register files along the
+# die edge 4 µm apart, with no rows between them, and clock tree synthesis
+# put two leaf buffers for their clock pins into those gaps, more than 100
+# rows from the nearest row, where detailed placement cannot reach.
+PNR_HALO_psb_fq        = 6 6
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -99,7 +99,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BC_BLOCK_LIBS)
 export ADDER_MAP_FILE :=
 
 # floorplan, from the block's row of syn/blocks.mk where it has one
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(PNR_UNIT)),2 2)
 ifneq ($(PNR_DIE_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
