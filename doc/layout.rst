@@ -312,11 +312,9 @@ Block by block
 --------------
 
 ``psb_fence``, ``psb_pwrmon`` and ``psb_seq`` pass, and the table holds all
-that was recorded about them. ``psb_bchdec`` waits for ``psb_bchdec_chien``
-and ``psb_fq`` for ``psb_fq_place``, because each takes the block it waits
-for as a macro, and the power grid of a parent is not set up yet (see
-`psb_fq_place`_). ``psb_bchenc``, ``psb_seq``, ``psb_pwrmon`` and
-``psb_fence`` pass again with the current SDC, with the figures of the table.
+that was recorded about them. ``psb_bchenc``, ``psb_seq``, ``psb_pwrmon``
+and ``psb_fence`` pass again with the current SDC, with the figures of the
+table.
 
 psb_ckpt
 ~~~~~~~~
@@ -537,15 +535,16 @@ is its run as a macro block, at the same 30% and routing on M2 to M5. It
 passes with +12.0 ps of BC hold and +32.1 ps at its own tree (36 minutes,
 6.7 GB).
 
-psb_fq_place
-~~~~~~~~~~~~
+psb_fq
+~~~~~~
 
-The rest of placement has not finished a layout run. Laid out alone, its
-dispatch ran from ``i_chan_ok`` to ``o_prog_valid`` and ``o_route_valid``
-with no flop in between, because ``psb_fq`` builds ``i_chan_ok`` from the
-command slots and route locks that ``o_prog_valid`` then takes. Placement now
-picks the die and makes its last check from a copy of ``i_chan_ok``
-registered one cycle earlier, so both outputs come from flops.
+The flash queue is laid out with ``psb_fq_place`` flattened into it and the
+completion and die tables as macros. Laid out alone, placement's dispatch
+ran from ``i_chan_ok`` to ``o_prog_valid`` and ``o_route_valid`` with no
+flop in between, because ``psb_fq`` builds ``i_chan_ok`` from the command
+slots and route locks that ``o_prog_valid`` then takes. Placement now picks
+the die and makes its last check from a copy of ``i_chan_ok`` registered one
+cycle earlier, so both outputs come from flops.
 
 A channel turns unusable only by taking a program or a read, and placement
 sends one program and then settles for a cycle. The copy can therefore only
@@ -554,20 +553,26 @@ be stale if a read takes the channel in the cycle before a program, and
 and the resume reads run in different modes, so at the top level the hold
 never delays a read.
 
-The first run with ``psb_fq_done`` and ``psb_fq_die`` as macros stopped in
+The first runs of ``psb_fq_place`` with the two tables as macros stopped in
 synthesis, because the library cell of a macro has no parameters and the
-instances pass some. With the two blocks blackboxed by name and the
-parameters dropped (see `Partition`_), the run got through synthesis and
-stopped in the power grid of the floorplan (PDN-0006, the M6 straps over
-``u_die`` blocked by obstructions on M7). The two blocks were laid out as
-stand-alone blocks, with the platform's default grid (straps and pins on M6)
-and routing up to M7, so their abstracts cover those layers. A block that is
-placed as a macro needs the platform's grid for a block instead
-(``BLOCK_grid_strategy.tcl``, ring and pins on M4 and M5), with its routing
-kept below M6, and its parent the grid for a design that holds blocks
-(``BLOCKS_grid_strategy.tcl``). That change to ``syn/config.mk`` and the
-runs of the macro blocks and their parents are not made yet, so
-``psb_fq_place``, ``psb_fq`` and ``psb_bchdec`` are not laid out.
+instances pass some, and then, with the two blocks blackboxed by name and
+the parameters dropped (see `Partition`_), in the power grid of the
+floorplan (PDN-0006, the M6 straps over ``u_die`` blocked by obstructions on
+M7). The two tables had been laid out as stand-alone blocks, with straps and
+pins on M6 and routing up to M7. They are now laid out as macro blocks (see
+`Partition`_), which also rules out ``psb_fq_place`` as a block between them
+and ``psb_fq``.
+
+With that grid, the first run of ``psb_fq`` (44,767 cells, 16 macros)
+stopped in the floorplan because the ring did not fit between core and die
+(PDN-0351, 0.66 µm short with the flow's 1 µm margin), so a parent now has a
+margin of 2 µm. The floorplan and its grid then passed, and the run stopped
+in clock tree synthesis. The macro placer had lined up the register files
+of the in-flight table along the bottom edge, 4 µm apart, and with halos of
+2 µm no row runs between them. Two leaf buffers for the clock pins of those
+macros were put into the gaps, about 28 µm (more than 100 rows) from the
+nearest row, and detailed placement cannot move a cell that far (DPL-0036).
+The block now has halos of 6 µm.
 
 psb_regs
 ~~~~~~~~
