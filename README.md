@@ -198,12 +198,12 @@ fixed seeds that target uses.
 | Resume of the full-size dump of `measure-dump` after a power cut past its seal, 2,189 pages, 2,255 trailer reads in each pass and 2,188 pages read in full in pass 2. Read time 40 cycles as in `measure-dump`, and 8,000 cycles (25 µs at 320 MHz, near an SLC page read) | result, manifest and counters as the model predicts, pass 2 within the specification's bound. The requirements set no resume time | at 40 cycles: pass 1 257,312 cycles, seal check 6,616, pass 2 9,280,898 (0.797 of its bound of 11,648,489, and 0.99 times one decoder's input time of 9,329,632, so pass 2 runs at the speed of one decoder), 29.8 ms from RESUME to `RESUME_DONE`. Decoder 0 took 2,083 page reads and was busy 96.9%, decoder 1 105 and 4.9%. At 8,000 cycles: pass 1 18,207,112, seal check 14,576, pass 2 43,721,930 (0.930 of its bound of 47,014,769), 193.6 ms in all, decoder 0 2,158 page reads at 60.6% busy, decoder 1 30. There the flash reads set the pace | `measure-resume-fast` (375 s on the RTL of this README), `measure-resume-slc` (2,782 s, on the RTL before the channel fix in `psb_resume_fetch`, not repeated since, while `measure-resume-fast` gave the same figures before and after it), both outside `make test`, seed 33 |
 | Repeat-dump chain to `MAX_PAGES`, large build: the first 117 data pages of G fail every program, G + 1 runs out of sequence numbers at N = 2,303 and G + 2 starts at D = 2,164 with no data page, so D + J + B + T + 1 = 2,304 | page table and manifest full, resume as the model predicts, and the next repeat dump refused by the room rule | G, G + 1 and G + 2 sealed 2,865,121, 311,347 and 189,170 cycles after their line drops, with three links. After one more journal page written in IDLE, the next fault logs `REPEAT_REFUSED` once and programs nothing, and the `DUMP_` registers keep G + 2. Resume returns generation 302 with 2,304 pages in 9.6 million cycles, matches the model's status, counters and all 2,306 manifest words read, and reads all 8,188 persisted entries back through the manifest | `top-full_chain` |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
-| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 391,658 cells, 119 of them macros, 150,156 µm² of which 95,689 µm² in macros, 9.5 minutes with `SYNTH_CORES=2`. Yosys used one core and 1.3 GB at most | `make synth` (outside CI) |
+| ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 391,284 cells, 119 of them macros, 150,125 µm² of which 95,689 µm² in macros, 16.5 minutes with `SYNTH_CORES=2` beside two layout runs. An earlier run on the RTL before the `psb_ckpt` output change took 9.5 minutes on an idle machine, with Yosys on one core and at most 1.3 GB | `make synth` (outside CI) |
 | Worst setup slack at the slow corner (WC, 0.63 V, 100 C), 320 MHz, before placement | not negative | +358.2 ps, from `i_pwrite` to `u_regs.u_log` `dropped_r[10]`, which is also the worst input path | `make synth` (outside CI) |
 | Worst register-to-register and output paths, same run | not negative | +1,051.6 ps from `u_fq.u_place` `table_waddr[0]` to `u_fq.u_place.u_die` `o_free_pages[10]`, +1,012.1 ps from a `u_fq.u_route` flop to `o_fw_tdata[782]` | `make synth` (outside CI) |
-| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,684.5 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro. `u_ckpt.u_chain`: +1,924.3 ps. `u_seq.u_chain`: +2,475.0 ps. Tag stream in `u_rdma`: +1,980.8 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
-| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of an earlier `make synth` run (395,881 cells, before the channel fix in `psb_resume_fetch`): 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Build 1,260 s, of which Verilator took 405 s and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest, run 38 s | `netlist-test` (outside CI) |
-| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 22 s, run 29 s. An earlier build of this bench, run by hand with `+reset_cycles=0`, failed with 16 outputs unknown in every cycle, so the check does see a netlist that is not reset | `netlist-xstart` (outside CI) |
+| Worst paths through the resume page reads, the repeat-dump chains and the tag stream, same run | not negative | `u_resume.u_fetch`: +1,670.7 ps from `g_lane[1].u_check` `o_res_valid` through the verdict check to the write data of the `u_resume.u_table` manifest macro. `u_ckpt.u_chain`: +1,865.7 ps. `u_seq.u_chain`: +2,475.0 ps. Tag stream in `u_rdma`: +1,949.0 ps from `tag_half_r` to the `g_lane[1].u_bchenc` remainder | `make synth` (outside CI) |
+| Netlist of `make synth` in Verilator, `large_dump` with `-DPSB_NETLIST` | passes against the reference model | passes on the netlist of an earlier `make synth` run (395,881 cells, before the channel fix in `psb_resume_fetch` and the `psb_ckpt` output change), and was not run on the netlist above: 375 entries sealed 152,181 cycles after the line dropped in cycle 9,603, with the dump and the entry status as the model predicts. That is the same line drop and seal cycle as the RTL in `top-large_dump`. Build 1,260 s, of which Verilator took 405 s and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest, run 38 s | `netlist-test` (outside CI) |
+| Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 40 s, run 58 s, beside two layout runs. An earlier build of this bench, run by hand with `+reset_cycles=0`, failed with 16 outputs unknown in every cycle, so the check does see a netlist that is not reset | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.3% (4,005 of 4,033), branches 98.3% (1,331 of 1,354), all 13 SVA cover properties hit, 77 runs of the 75 test targets that must pass, in the two-core clean-clone `.ci/run` below | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`, whose four proofs pass on the RTL of this README), m28 and m33 waived, none survived, in the two-core clean-clone `.ci/run` below | `mutants`, `mutant-m34-proof` (outside CI) |
 | CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs), on the RTL and testbench of this README, with layout runs and other simulations on the remaining six cores: 34 min 34 s, lint and elab 26 s, test 1,420 s, coverage 2 s, formal 68 s, mutants 558 s, 3,973 CPU seconds. Eight cores were not measured on this RTL and testbench | `.ci/run` |
