@@ -61,7 +61,7 @@ PNR_MACROS_psb_fq      = psb_fq_done psb_fq_die
 # rows from the nearest row, where detailed placement cannot reach.
 PNR_HALO_psb_fq        = 6 6
 # Its tree spans a die of 256 µm with macros on every side. Clock tree
-# synthesis in its second run, before repair and on placement parasitics,
+# synthesis in its third run, before repair and on placement parasitics,
 # gave 369.3 to 635.4 ps at BC and 532.6 to 834.2 ps at WC.
 PNR_LATENCY_psb_fq     = 369 834 635
 
