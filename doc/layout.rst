@@ -574,6 +574,14 @@ macros were put into the gaps, about 28 µm (more than 100 rows) from the
 nearest row, and detailed placement cannot move a cell that far (DPL-0036).
 The block now has halos of 6 µm.
 
+The third run, with those halos, got through placement and clock tree
+synthesis. The tree has to reach macros on every side of a die 256 µm wide,
+and before repair, on placement parasitics, it came out at 369.3 to
+635.4 ps at BC and 532.6 to 834.2 ps at WC, far deeper than the default
+figures. Against the 60 ps early edge, 3,921 endpoints were short of hold,
+by up to 650.6 ps, so the run was stopped in hold repair, and the block is
+now timed at its own figures (369, 834 and 635 ps).
+
 psb_regs
 ~~~~~~~~
 
