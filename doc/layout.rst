@@ -303,8 +303,8 @@ buffer (386 cells). The logic of the top level (4,149 cells in the ``make
 synth`` run) and the assembled top are not laid out.
 
 Every block of the table with figures was laid out with the current SDC,
-except ``psb_bchdec_bm``. Its run came before the reset moved to the unit
-clock and the outputs got their own capture clock, at 60 and 123 ps. The "Own latency" figure is
+and the blocks placed in ``psb_bchdec`` and ``psb_fq`` were laid out as
+macro blocks. The "Own latency" figure is
 the re-timing at the block's own tree that ``syn/pnr_report.tcl`` does after
 the run.
 
@@ -483,7 +483,9 @@ tree is deeper (96 to 123 ps at BC and 164 to 203 ps at WC, routed). The
 60 ps early edge cost it 1,645 hold buffers in clock tree synthesis, most of
 them on its input queue (``queue_r``). Its detailed router needs 98 minutes,
 from 7,430 violations after the first pass to none, and the whole run takes
-121 minutes at a peak of 10.1 GB.
+121 minutes at a peak of 10.1 GB. As a macro block, with the current SDC, it
+passes with +20.7 ps of BC hold (+17.2 ps at its own tree), 137 minutes
+including 23 minutes held before detailed routing, at 9.5 GB.
 
 psb_fq_done
 ~~~~~~~~~~~
@@ -581,6 +583,11 @@ and before repair, on placement parasitics, it came out at 369.3 to
 figures. Against the 60 ps early edge, 3,921 endpoints were short of hold,
 by up to 650.6 ps, so the run was stopped in hold repair, and the block is
 now timed at its own figures (369, 834 and 635 ps).
+
+The fourth run, at those figures, stopped in clock tree synthesis with the
+hold repair's buffer limit reached (RSZ-0060). The spread of about 300 ps
+inside the block's own tree is more than repair can make up, so the next
+attempt needs a smaller die or a different macro arrangement.
 
 psb_regs
 ~~~~~~~~

@@ -252,8 +252,8 @@ until its first run has measured its tree. Hold repair aims 20 ps above
 zero, and 40 ps in `psb_fq_die` and `psb_bchdec_chien`.
 
 Every block of the table with figures was laid out with the current SDC,
-except `psb_bchdec_bm`, whose run came before it (at 60 and 123 ps, with
-the reset timed against the ideal clock edge). The "Own latency" column is the re-timing at the block's own
+and the blocks that `psb_bchdec` and `psb_fq` place as macros were laid out
+as macro blocks. The "Own latency" column is the re-timing at the block's own
 tree, corner by corner, that `syn/pnr_report.tcl` does after the run. Slacks
 are in picoseconds. The method in full and the history of each block are in
 `doc/layout.rst`.
@@ -263,7 +263,7 @@ are in picoseconds. The method in full and the history of each block are in
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 2,637 | 34% | +208.7 | +56.3 | +407.4 | +1.9 | +51.8 | 0 | 0 | pass |
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 20,101 | 27% | +796.4 | +78.6 | +1,226.7 | +10.4 | +4.7 | 0 | 0 | pass |
-| `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 8,742 | 41% | +1,133.1 | +82.3 | +1,469.4 | +18.0 | +18.1 | 0 | 0 | pass |
+| `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 11,670 | 31% | +1,082.8 | +94.4 | +1,412.2 | +20.7 | +17.2 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not laid out, because `psb_bchdec_chien` does not pass and the power grid of a parent block is not set up |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 32% | +181.3 | +78.5 | +383.8 | +16.5 | +24.3 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
