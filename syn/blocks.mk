@@ -32,6 +32,11 @@ PNR_BLOCKS = \
 
 # decoder, as syndromes, Berlekamp-Massey, Chien search and the rest
 PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
+# With halos of 2 µm the three chunk buffers sat in a column at the die
+# edge, with their pins facing a channel 4 µm wide next to the syndrome
+# block. Nearly every detailed routing violation of the first run was in
+# that corner, and the router never got below 355.
+PNR_HALO_psb_bchdec = 6 6
 
 # The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
 # 286 ps at WC in its routed layout at 35%, and at the top the flops across
