@@ -487,6 +487,52 @@ from 7,430 violations after the first pass to none, and the whole run takes
 passes with +20.7 ps of BC hold (+17.2 ps at its own tree), 137 minutes
 including 23 minutes held before detailed routing, at 9.5 GB.
 
+psb_bchdec
+~~~~~~~~~~
+
+The rest of the decoder is small (296 µm² of standard cells with 389
+flops, and the three chunk buffers as ``fakeregfile_128x64`` macros), and
+it takes the syndrome, Berlekamp-Massey and Chien blocks as macros. At 40% the die is
+307 µm on a side. In the first run the floorplan, placement, clock tree
+synthesis and global routing went through, global routing with no overflow
+and 2.5% of its resources used. The macro placer put the three chunk buffers
+in a column at the left edge of the die, with their pins facing a channel
+4 µm wide (two halos) to the syndrome block. The detailed router went from
+4,055 violations after its first pass to 355 after its 25th, jumped back to
+2,642 and stood at 685 when the run was stopped after 4 hours and 11 minutes
+of detailed routing, at a peak of 9.9 GB. In its report after the 25th pass,
+2,397 of the 2,642 violations (end-of-line keep-out, shorts and cut
+spacing on M2 to M5) lie in one square of 20 µm at that corner, where the
+three buffers' lines meet the logic that reads them.
+
+That run would have missed hold as well. Against the default unit clock,
+clock tree synthesis found 452 endpoints short of hold, by up to 344.1 ps at
+``u_syn/i_cw_short``, and left the worst at -243.4 ps after 90 buffers.
+After global routing 12 were still short, the worst by 53.8 ps at
+``u_syn/i_rst_n``, and repair there added no buffer. The short endpoints are
+the inputs of the macro blocks.
+
+The second run, with halos of 6 µm (``PNR_HALO_psb_bchdec``), stopped in
+clock tree synthesis. It found 304 endpoints short of hold, by up to
+376.6 ps, again at the inputs of ``u_syn``, and hold repair reached its
+buffer limit (RSZ-0060) after 2,194 buffers with the worst at -268.8 ps.
+The run took 4 minutes at a peak of 0.9 GB.
+
+The timing models of the macro blocks are not the cause, because they ask
+for only 17 to 28 ps of hold at these inputs. The cause is the depth of the
+parent's own tree against the default unit clock. In the first run the clock
+reached ``u_syn/i_clk`` at 418.3 ps at BC, after 238.5 ps on one wire from a
+buffer that drove five macro clock pins across the die, while the flops of
+the parent sat behind delay buffers at about 320 ps. An input launched at the 60 ps
+early edge then had to be held for more than 350 ps. Clock tree synthesis on
+the placement of the second run, before repair, gives 238.6 to 436.2 ps at
+BC and 354.4 to 501.6 ps at WC, with the macro clock pins at the late end,
+and ``syn/blocks.mk`` now times the block at those figures (239, 502 and
+436 ps). After these two runs the block is listed among the known issues,
+and a third run at those figures has not been made. The spread of about
+200 ps between the parent's flops and the macro clock pins stays, as in
+``psb_fq``.
+
 psb_fq_done
 ~~~~~~~~~~~
 
@@ -588,6 +634,9 @@ The fourth run, at those figures, stopped in clock tree synthesis with the
 hold repair's buffer limit reached (RSZ-0060). The spread of about 300 ps
 inside the block's own tree is more than repair can make up, so the next
 attempt needs a smaller die or a different macro arrangement.
+
+After these four runs the block is listed among the known issues with the
+figures of its clock tree, and no fifth run has been made.
 
 psb_regs
 ~~~~~~~~

@@ -37,6 +37,10 @@ PNR_MACROS_psb_bchdec = psb_bchdec_syn psb_bchdec_bm psb_bchdec_chien
 # block. Nearly every detailed routing violation of the first run was in
 # that corner, and the router never got below 355.
 PNR_HALO_psb_bchdec = 6 6
+# Clock tree synthesis on the placement of its second run, before repair and
+# on placement parasitics, gave 238.6 to 436.2 ps at BC and 354.4 to
+# 501.6 ps at WC, with the clock pins of the macro blocks at the late end.
+PNR_LATENCY_psb_bchdec = 239 502 436
 
 # The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
 # 286 ps at WC in its routed layout at 35%, and at the top the flops across

@@ -206,7 +206,7 @@ fixed seeds that target uses.
 | Netlist of `make synth` in Icarus, every flop and macro output starting at X, nothing forced, `i_rst_n` low over one rising edge, then 500 cycles with the ports idle | every control output known and at its reset level from the first cycle after reset | all 18 checked outputs known and at level in all 500 cycles, 8 of them unknown before the reset edge, on the netlist of the `make synth` run above. Compile 40 s, run 58 s, beside two layout runs. An earlier build of this bench, run by hand with `+reset_cycles=0`, failed with 16 outputs unknown in every cycle, so the check does see a netlist that is not reset | `netlist-xstart` (outside CI) |
 | Line and branch coverage of the `rtl/` files over the top-level tests of `make test`, both builds merged, exclusions with reasons in `dv/cov/exclusions.txt` (`doc/coverage.rst`) | at least 90% of lines and 90% of branches | lines 99.3% (4,005 of 4,033), branches 98.3% (1,331 of 1,354), all 13 SVA cover properties hit, 77 runs of the 75 test targets that must pass, in the two-core clean-clone `.ci/run` below | `make coverage` |
 | Mutation check, 30 one-line faults drawn across the units (`dv/mutants/mutants.tsv`) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 equivalent (eqy), m34 equivalent (SymbiYosys miter, `make mutant-m34-proof`, whose four proofs pass on the RTL of this README), m28 and m33 waived, none survived, in the two-core clean-clone `.ci/run` below | `mutants`, `mutant-m34-proof` (outside CI) |
-| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs), on the RTL and testbench of this README, with layout runs and other simulations on the remaining six cores: 34 min 34 s, lint and elab 26 s, test 1,420 s, coverage 2 s, formal 68 s, mutants 558 s, 3,973 CPU seconds. Eight cores were not measured on this RTL and testbench | `.ci/run` |
+| CI time, `.ci/run` from a clean clone with an empty HOME | within 90 minutes on two cores and 30 minutes on eight | two cores (`taskset -c 0,1`, two jobs), on the RTL and testbench of this README, with two layout runs on the remaining six cores: 67 min 57 s, lint and elab 43 s, test 2,787 s, coverage 3 s, formal 151 s, mutants 1,091 s, 7,739 CPU seconds. Eight cores were not measured on this RTL and testbench | `.ci/run` |
 
 The `measure-dump` figure comes from one run of that target (seed 33), not
 from a CI run.
@@ -264,11 +264,10 @@ are in picoseconds. The method in full and the history of each block are in
 | `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 20,101 | 27% | +796.4 | +78.6 | +1,226.7 | +10.4 | +4.7 | 0 | 0 | pass |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 11,670 | 31% | +1,082.8 | +94.4 | +1,412.2 | +20.7 | +17.2 | 0 | 0 | pass |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not laid out, because `psb_bchdec_chien` does not pass and the power grid of a parent block is not set up |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | first run stopped in the detailed router after 4 hours at 685 violations (355 at best), nearly all of them next to the chunk buffers, with hold at the inputs of the macro blocks down to -53.8 ps after global routing. Second run, with halos of 6 µm, stopped in clock tree synthesis when hold repair reached its buffer limit at -268.8 ps |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 32% | +181.3 | +78.5 | +383.8 | +16.5 | +24.3 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq_place` | CHANNELS = 16, DIES = 4, LANES = 2 | 20,834 |  | 10, and the two blocks above | | | | | | | | | | stopped in the power grid of the floorplan over its macro blocks (PDN-0006) |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242 |  | 4, and `psb_fq_place` | | | | | | | | | | not laid out, because `psb_fq_place` is not |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | stopped in clock tree synthesis: its tree spreads 369 to 635 ps at BC and 533 to 834 ps at WC, and hold repair reached its buffer limit |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,956 | 26 | 31,669 | 42% | +4.7 | +68.6 | +289.0 | +21.6 | -93.9 | 0 | 0 | failed at its own clock tree: WC setup -93.9 ps from `i_drain` to `o_persisted[13]`, and BC hold -20.9 ps, on the RTL before `i_drain` was taken off the outputs |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
@@ -283,7 +282,8 @@ are in picoseconds. The method in full and the history of each block are in
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
-| Layout of `psb_bchdec`, `psb_fq_place` and `psb_fq` | not laid out. A parent block gets through synthesis with its macro blocks, but its power grid stops in the floorplan (PDN-0006), because the macro blocks were laid out with the grid and routing layers of a stand-alone block (`doc/layout.rst`) |
+| Layout of `psb_fq` | four runs, none routed. The last two got through the floorplan and placement, but the clock tree has to reach macros on every side of a die 256 µm wide and spreads over about 300 ps at each corner (369.3 to 635.4 ps at BC, 532.6 to 834.2 ps at WC), and in the fourth run, timed at those figures, hold repair in clock tree synthesis reached its buffer limit (RSZ-0060). The next attempt needs a smaller die or another arrangement of the macros (`doc/layout.rst`) |
+| Layout of `psb_bchdec` | two runs, none routed. The first globally routed with no overflow, but the detailed router got down to 355 violations at best and stood at 685 when it was stopped after 4 hours, nearly all of them in one corner where the pins of the three chunk buffers faced a channel 4 µm wide. It also left hold short by 53.8 ps at an input of the syndrome block. The second, with halos of 6 µm, stopped in clock tree synthesis, where hold repair at the inputs of the macro blocks reached its buffer limit (RSZ-0060) at -268.8 ps. The parent's tree is deep (238.6 to 436.2 ps at BC, 354.4 to 501.6 ps at WC before repair) against the default unit clock of 60 and 123 ps, with the macro clock pins at the late end. `syn/blocks.mk` now gives the block those figures, and the third run is not made (`doc/layout.rst`) |
 | Layout of `psb_ckpt` | its first run, at the default figures, routes clean and meets them, but re-timed at its own tree (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps at WC) it misses WC setup by 93.9 ps on a path from `i_drain` to `o_persisted[13]` with no flop between, and BC hold by 20.9 ps. The RTL now keeps `i_drain` off every output. One attempt made, the second, on that RTL at the block's own figures, not yet |
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
 | Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
