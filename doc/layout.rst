@@ -341,7 +341,14 @@ the registered flag alone, one cycle into DRAIN, so ``i_drain`` no longer
 reaches any output. The interface allows that cycle, because those
 registers may change anywhere in DRAIN, JOURNAL or SEAL. The second layout,
 on that RTL and at the block's own figures (133, 376 and 243 ps in
-``syn/blocks.mk``), has not been run.
+``syn/blocks.mk``), routed with no violation left (40,764 cells, 31,573 µm²
+of core at 42%, 94 minutes at a peak of 17.7 GB beside a simulation). Setup
+passes at both corners (+64.3 ps at WC, +237.5 ps at BC) and so does WC hold
+(+82.8 ps), but BC hold misses by 9.0 ps. The routed tree came out at 154.1
+to 229.4 ps at BC and 240.7 to 369.1 ps at WC, shallower at its late end
+than the figures of the first run, and at that tree every slack is positive
+(+4.6 ps of BC hold). As with ``psb_rdma``, that is the block's listed figure
+after two attempts.
 
 psb_resume
 ~~~~~~~~~~

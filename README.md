@@ -195,7 +195,7 @@ fixed seeds that target uses.
 | Event log overflow | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | Fence, lists and seal invariants and the DRAM lane turn at small sizes | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | Full-size dump: 8,192 entries and a 2 MiB journal tail, 16 channels x 4 dies at 5.12 GB/s, DRAM latency 600. Each of the 64 flash dies is busy for the 2,132-beat transfer of a page and then for 66,000 cycles, plus up to 200 of jitter, counted from the page's last beat (or from its command, if the data came first), and takes its next command once the status is accepted. The dies together take 64 pages of 17,056 bytes every 68,132 cycles or so, 16 bytes a cycle, which is 5.12 GB/s at 320 MHz | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages (2,048 data, 128 journal, 4 bitmap, 8 tag), all matching the model | `measure-dump` (outside `make test`, 87 s run on the RTL of this README) |
-| Resume of the full-size dump of `measure-dump` after a power cut past its seal, 2,189 pages, 2,255 trailer reads in each pass and 2,188 pages read in full in pass 2. Read time 40 cycles as in `measure-dump`, and 8,000 cycles (25 µs at 320 MHz, near an SLC page read) | result, manifest and counters as the model predicts, pass 2 within the specification's bound. The requirements set no resume time | at 40 cycles: pass 1 257,312 cycles, seal check 6,616, pass 2 9,280,898 (0.797 of its bound of 11,648,489, and 0.99 times one decoder's input time of 9,329,632, so pass 2 runs at the speed of one decoder), 29.8 ms from RESUME to `RESUME_DONE`. Decoder 0 took 2,083 page reads and was busy 96.9%, decoder 1 105 and 4.9%. At 8,000 cycles: pass 1 18,207,112, seal check 14,576, pass 2 43,721,930 (0.930 of its bound of 47,014,769), 193.6 ms in all, decoder 0 2,158 page reads at 60.6% busy, decoder 1 30. There the flash reads set the pace | `measure-resume-fast` (375 s on the RTL of this README), `measure-resume-slc` (2,782 s, on the RTL before the channel fix in `psb_resume_fetch`, not repeated since, while `measure-resume-fast` gave the same figures before and after it), both outside `make test`, seed 33 |
+| Resume of the full-size dump of `measure-dump` after a power cut past its seal, 2,189 pages, 2,255 trailer reads in each pass and 2,188 pages read in full in pass 2. Read time 40 cycles as in `measure-dump`, and 8,000 cycles (25 µs at 320 MHz, near an SLC page read) | result, manifest and counters as the model predicts, pass 2 within the specification's bound. The requirements set no resume time | at 40 cycles: pass 1 257,312 cycles, seal check 6,616, pass 2 9,280,898 (0.797 of its bound of 11,648,489, and 0.99 times one decoder's input time of 9,329,632, so pass 2 runs at the speed of one decoder), 29.8 ms from RESUME to `RESUME_DONE`. Decoder 0 took 2,083 page reads and was busy 96.9%, decoder 1 105 and 4.9%. At 8,000 cycles: pass 1 18,207,112, seal check 14,576, pass 2 43,721,930 (0.930 of its bound of 47,014,769), 193.6 ms in all, decoder 0 2,158 page reads at 60.6% busy, decoder 1 30. There the flash reads set the pace | `measure-resume-fast` (375 s on the RTL of this README), `measure-resume-slc` (rerun on the RTL of this README with the same figures, 82 minutes including the build of the coverage model, on a shared machine), both outside `make test`, seed 33 |
 | Repeat-dump chain to `MAX_PAGES`, large build: the first 117 data pages of G fail every program, G + 1 runs out of sequence numbers at N = 2,303 and G + 2 starts at D = 2,164 with no data page, so D + J + B + T + 1 = 2,304 | page table and manifest full, resume as the model predicts, and the next repeat dump refused by the room rule | G, G + 1 and G + 2 sealed 2,865,121, 311,347 and 189,170 cycles after their line drops, with three links. After one more journal page written in IDLE, the next fault logs `REPEAT_REFUSED` once and programs nothing, and the `DUMP_` registers keep G + 2. Resume returns generation 302 with 2,304 pages in 9.6 million cycles, matches the model's status, counters and all 2,306 manifest words read, and reads all 8,188 persisted entries back through the manifest | `top-full_chain` |
 | Power-cut trials: dumps of up to seven pages over a preloaded generation before, program failures in two trials of five, energy cuts and poisoned entries, and in one trial of three a repeat dump started from SEALED or IDLE after a first dump left incomplete by an energy cut, a seal that failed four times or a data or tag page that was never placed, cut at a random cycle from the line drop to past the seal. Every page programmed before the cut is compared with the model, in trials with program failures too | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed (931 s in two simulator runs of 1,000 trials on seeds 40 and 41, `POWER_CUT_JOBS=2` on two cores, on the current RTL and testbench with the coverage build of `make test`). Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE), whose first dump was left incomplete by a failed seal in 220 and a page not placed in 207, and otherwise by an energy cut. The setups counted 291 energy cuts and 457 poisoned entries. Program failures hit data, journal, bitmap, tag and seal pages in 103, 81, 81, 175 and 372 trials, and in 1 of them a page was not placed before a seal that reached flash. A cut can fall in more than one place, for example in one page's transfer while another page programs. In ordinary dumps the cuts fell in data, journal, bitmap, tag and seal page transfers (220, 104, 92, 398, 207), in programs of those pages (50, 16, 16, 83, 41), with a retarget pending (123), between seal copies (49), between pages (4), before the first page (19), after the seal (192) and after a seal that failed (15). In repeat dumps they fell in the repeat dump's data, journal, bitmap, tag and seal page transfers (49, 45, 52, 213, 129), in programs (10, 12, 14, 33, 34), with a retarget pending (56), between seal copies (45), before the first page (16), after the seal (106) and after a seal that failed (4). The runs split the trials differently from earlier runs, and the models now draw from streams of their own, so the trials differ from theirs. `top-power_cut_short` agrees at 50 of 50 |
 | ASAP7 synthesis of the whole large build | fits the flow, memories in macros | 391,284 cells, 119 of them macros, 150,125 µm² of which 95,689 µm² in macros, 16.5 minutes with `SYNTH_CORES=2` beside two layout runs. An earlier run on the RTL before the `psb_ckpt` output change took 9.5 minutes on an idle machine, with Yosys on one core and at most 1.3 GB | `make synth` (outside CI) |
@@ -269,7 +269,7 @@ are in picoseconds. The method in full and the history of each block are in
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | stopped in clock tree synthesis: its tree spreads 369 to 635 ps at BC and 533 to 834 ps at WC, and hold repair reached its buffer limit |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,580 | 15 | 29,972 | 42% | +84.8 | +79.3 | +492.5 | +32.4 | +7.4 | 0 | 0 | pass |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,956 | 26 | 31,669 | 42% | +4.7 | +68.6 | +289.0 | +21.6 | -93.9 | 0 | 0 | failed at its own clock tree: WC setup -93.9 ps from `i_drain` to `o_persisted[13]`, and BC hold -20.9 ps, on the RTL before `i_drain` was taken off the outputs |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | second run, at its own figures from the first: routes clean and misses only BC hold, by 9.0 ps, and passes at its own routed tree |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | failed BC hold by 20.2 ps at `o_axi_arvalid` against the unit clock figures of its first run, passes at its own routed tree |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
@@ -284,7 +284,7 @@ are in picoseconds. The method in full and the history of each block are in
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout of `psb_fq` | four runs, none routed. The last two got through the floorplan and placement, but the clock tree has to reach macros on every side of a die 256 µm wide and spreads over about 300 ps at each corner (369.3 to 635.4 ps at BC, 532.6 to 834.2 ps at WC), and in the fourth run, timed at those figures, hold repair in clock tree synthesis reached its buffer limit (RSZ-0060). The next attempt needs a smaller die or another arrangement of the macros (`doc/layout.rst`) |
 | Layout of `psb_bchdec` | two runs, none routed. The first globally routed with no overflow, but the detailed router got down to 355 violations at best and stood at 685 when it was stopped after 4 hours, nearly all of them in one corner where the pins of the three chunk buffers faced a channel 4 µm wide. It also left hold short by 53.8 ps at an input of the syndrome block. The second, with halos of 6 µm, stopped in clock tree synthesis, where hold repair at the inputs of the macro blocks reached its buffer limit (RSZ-0060) at -268.8 ps. The parent's tree is deep (238.6 to 436.2 ps at BC, 354.4 to 501.6 ps at WC before repair) against the default unit clock of 60 and 123 ps, with the macro clock pins at the late end. `syn/blocks.mk` now gives the block those figures, and the third run is not made (`doc/layout.rst`) |
-| Layout of `psb_ckpt` | its first run, at the default figures, routes clean and meets them, but re-timed at its own tree (133.0 to 243.0 ps at BC, 213.5 to 375.1 ps at WC) it misses WC setup by 93.9 ps on a path from `i_drain` to `o_persisted[13]` with no flop between, and BC hold by 20.9 ps. The RTL now keeps `i_drain` off every output. One attempt made, the second, on that RTL at the block's own figures, not yet |
+| Layout of `psb_ckpt` | its second run, on the RTL that keeps `i_drain` off every output and timed at the tree figures of its first run (133, 376 and 243 ps), routes clean and meets setup at both corners, but misses BC hold by 9.0 ps because the routed tree came out shallower than those figures (154.1 to 229.4 ps at BC). At its own routed tree every slack is positive (+4.6 ps). 94 minutes at a peak of 17.7 GB. Two attempts made |
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
 | Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48. At full size (`measure-resume-fast`, 2,188 pages read in full, 40 cycles of read time) pass 2 takes 9,280,898 cycles (29.0 ms), 0.99 times the 9,329,632 cycles that one decoder needs for its input alone, with decoder 0 taking 2,083 of the page reads. The whole resume takes 29.8 ms there and 193.6 ms at a read time of 25 µs |
