@@ -284,7 +284,7 @@ are in picoseconds. The method in full and the history of each block are in
 | Mutants m28 and m33 waived without a proof | m28 changes a ckpt branch that the sequencer never reaches from the top level (an argument, not a proof), and m33 reads one bit past a vector, which Verilator reads as 0. Both waivers are used |
 | Layout of `psb_fq` | four runs, none routed. The last two got through the floorplan and placement, but the clock tree has to reach macros on every side of a die 256 µm wide and spreads over about 300 ps at each corner (369.3 to 635.4 ps at BC, 532.6 to 834.2 ps at WC), and in the fourth run, timed at those figures, hold repair in clock tree synthesis reached its buffer limit (RSZ-0060). The next attempt needs a smaller die or another arrangement of the macros (`doc/layout.rst`) |
 | Layout of `psb_bchdec` | two runs, none routed. The first globally routed with no overflow, but the detailed router got down to 355 violations at best and stood at 685 when it was stopped after 4 hours, nearly all of them in one corner where the pins of the three chunk buffers faced a channel 4 µm wide. It also left hold short by 53.8 ps at an input of the syndrome block. The second, with halos of 6 µm, stopped in clock tree synthesis, where hold repair at the inputs of the macro blocks reached its buffer limit (RSZ-0060) at -268.8 ps. The parent's tree is deep (238.6 to 436.2 ps at BC, 354.4 to 501.6 ps at WC before repair) against the default unit clock of 60 and 123 ps, with the macro clock pins at the late end. `syn/blocks.mk` now gives the block those figures, and the third run is not made (`doc/layout.rst`) |
-| Layout of `psb_ckpt` | its second run, on the RTL that keeps `i_drain` off every output and timed at the tree figures of its first run (133, 376 and 243 ps), routes clean and meets setup at both corners, but misses BC hold by 9.0 ps because the routed tree came out shallower than those figures (154.1 to 229.4 ps at BC). At its own routed tree every slack is positive (+4.6 ps). 94 minutes at a peak of 17.7 GB. Two attempts made |
+| Layout of `psb_ckpt` | its second run, on the RTL that keeps `i_drain` off every output and timed at the tree figures of its first run (133, 376 and 243 ps), routes clean and meets setup at both corners, but misses BC hold by 9.0 ps because the routed tree came out shallower at its late end than those figures (154.1 to 229.4 ps at BC). At its own routed tree every slack is positive (+4.6 ps). 94 minutes at a peak of 17.7 GB. Two attempts made |
 | Layout of `psb_rdma` | routes clean at the clock tree figures of its first run, but misses BC hold by 20.2 ps at `o_axi_arvalid`, a flop-driven output, because the routed tree came out shallower than those figures. At its own routed tree every slack is positive (+22.2 ps). Two attempts made |
 | Layout of `psb_wcq` | the detailed router ran out of memory at 40% (11.1 GB), and at 55% the hold buffers could not be placed between the RAM macros. Not run again, because it needs about 14 GB with nothing else heavy on the machine |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, which reads one page at a time, and with no buffer in front of a decoder the channel moves a page only as fast as that decoder takes it, so pass 2 over such a dump runs at about the speed of one decoder. The walk reaches pages of other dies only as the eight fetch slots are freed (case 37 of `doc/design_review.rst`). `top-large_resume_deep_blocks` checks the result and the specification's bound on pass 2 over two blocks of 24 pages and over one block of 48. At full size (`measure-resume-fast`, 2,188 pages read in full, 40 cycles of read time) pass 2 takes 9,280,898 cycles (29.0 ms), 0.99 times the 9,329,632 cycles that one decoder needs for its input alone, with decoder 0 taking 2,083 of the page reads. The whole resume takes 29.8 ms there and 193.6 ms at a read time of 25 µs |
