@@ -100,10 +100,10 @@ def check(work, block):
             row["time"] += seconds(elapsed)
             row["memory"] = max(row["memory"], int(memory) / 2**20)
 
+    # The slacks at the block's own routed tree decide. The ones against the
+    # unit clock of the run are what repair aimed at, and are only shown.
     faults = []
     for key in SLACKS:
-        if row[key] < 0:
-            faults.append(f"{key} slack {row[key]:+.1f} ps")
         if row[f"{key} own"] < 0:
             faults.append(f"{key} slack {row[f'{key} own']:+.1f} ps at the block's own clock latency")
     if row["unrouted"]:

@@ -48,21 +48,21 @@ foreach inst [$block getInsts] {
 }
 puts $rpt "macros $macros"
 
-# The unit clock's two latencies cover both corners at once. We also time
-# each corner with the unit clock at that corner's own insertion delay
-# range, which is what a balanced tree at the top gives, because a block
-# whose tree is deeper than the unit clock's late figure would otherwise
-# pass input setup and output hold optimistically.
+# Sign-off timing. At the top the flops across a unit port sit behind the
+# same balanced tree as ours, so each corner is timed once more with the unit
+# clocks at the insertion delay range of this block's routed tree at that
+# corner. These four slacks decide the result, and the ones above are what
+# repair aimed at.
 if {[llength [get_clocks -quiet unit_clock]] > 0} {
+  source [file join [file dirname [info script]] tree_latency.tcl]
   foreach corner $::env(CORNERS) {
     set scene [sta::find_scene $corner]
-    sta::redirect_string_begin
-    report_clock_latency -clocks core_clock -scenes $scene -digits 1
-    set text [sta::redirect_string_end]
-    if {![regexp {([\d.]+)\s+([\d.]+) latency} $text -> early late]} {
+    set range [tree_latency $corner]
+    if {$range eq {}} {
       puts $rpt "$corner clock latency unreadable"
       continue
     }
+    lassign $range early late
     set unit_clocks [get_clocks -quiet {unit_clock unit_capture_clock}]
     set_clock_latency -source -early $early $unit_clocks
     set_clock_latency -source -late $late $unit_clocks
