@@ -17,6 +17,8 @@
 #                      figure as the outputs' late capture edge
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
 # PNR_HALO_<module>    halo around each macro (x y, µm), default 2 2
+# PNR_MACRO_PLACEMENT_<module> script in syn/ that places the macros in
+#                      place of the macro placer
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -105,9 +107,10 @@ PNR_UTIL_psb_fq_die = 30
 # The routed design lost 21.2 ps of hold slack against the estimate at
 # o_block[141], a flop-driven output, so repair aims higher here.
 PNR_HOLD_MARGIN_psb_fq_die = 40
-# The RAM macros of psb_wcq are 99% of its cell area. At 55% its clock tree
-# spread to 561 to 1,219 ps at WC and the hold buffers after global routing
-# could not be placed between the macros, while at 40% it was clean after
-# global routing. Its detailed router needs a quiet machine at 40% (11.1 GB
-# and still growing when memory ran out).
-PNR_UTIL_psb_wcq = 40
+# The RAM macros of psb_wcq are 99% of its cell area. At 40% (a die of
+# 424 µm) its detailed router grew past 11.1 GB, and at 55% the macro placer
+# left no room between the RAMs for the hold buffers. The RAMs are placed by
+# hand in two rows around a band for the logic, on 115,776 µm² of core (62%).
+PNR_DIE_psb_wcq             = 0 0 298 412
+PNR_CORE_psb_wcq            = 5 5 293 407
+PNR_MACRO_PLACEMENT_psb_wcq = wcq_macros.tcl
