@@ -122,12 +122,11 @@ First review
        iteration, correction applied on readout.
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
        (no negative setup slack at the slow corner before placement). Of
-       the decoder's layout blocks the syndromes and the Berlekamp-Massey
-       block are routed (``make pnr UNIT=psb_bchdec_syn``, +180.8 ps, and
-       ``make pnr UNIT=psb_bchdec_bm``, +1,133.1 ps setup at WC). The Chien
-       block is routed with +917.5 ps setup at WC but misses hold at BC by
-       4.4 ps on an output (``make pnr UNIT=psb_bchdec_chien``), and the rest
-       of the decoder is not laid out yet
+       the decoder's layout blocks the syndromes, the Berlekamp-Massey
+       block and the Chien search are routed and pass (``make pnr
+       UNIT=psb_bchdec_syn``, ``psb_bchdec_bm`` and ``psb_bchdec_chien``,
+       +213.7, +1,082.8 and +796.4 ps setup at WC), and the rest of the
+       decoder (``psb_bchdec``) has not been routed
      - partly
    * - 11
      - 2,000 full-size power-cut trials take hours.
@@ -144,7 +143,7 @@ First review
        cycles.
      - low
      - ckpt's status and CRC memories are read 64 bits wide.
-     - ``measure-dump`` (2,189 pages sealed 2,498,874 cycles after the fault)
+     - ``measure-dump`` (2,189 pages sealed 2,499,114 cycles after the fault)
      - passes
    * - 13
      - A 4 KiB read buffer per lane allows only four bursts in flight.

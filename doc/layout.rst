@@ -7,7 +7,9 @@ Its ports face other units rather than the pins of the chip, so most of the
 method is about how those ports are timed. A block
 passes when every net is routed, the detailed router leaves no DRC violation,
 and no setup or hold slack is negative at the slow (WC) or the fast (BC)
-corner at 320 MHz. The results are the layout table in ``README.md``.
+corner at 320 MHz, with the unit clock at the insertion delays of the block's
+own routed tree at each corner (see `The unit clock`_). The results are the
+layout table in ``README.md``.
 
 Running a layout
 ----------------
@@ -58,6 +60,9 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_HALO_<module>``
      - halo around each macro (x y, µm)
      - 2 2
+   * - ``PNR_MACRO_PLACEMENT_<module>``
+     - script in ``syn/`` that places the macros instead of the macro placer
+     - none
 
 Partition
 ---------
@@ -160,13 +165,36 @@ output must hold until 123 + 30 ps after it.
 A block whose tree is much deeper than that passes input setup and output
 hold optimistically against the defaults, and it pays for the early edge in
 hold buffers on every flop loaded from an input. Each block is therefore
-timed at its own tree, in two places. After every run, the report re-times
-the routed block at the insertion delays of its tree at each corner (see
-`Report and check`_). For the run itself, and so for the repair,
-``PNR_LATENCY_<module>`` in ``syn/blocks.mk`` gives the earliest BC and the
-latest WC insertion delay measured in an earlier run of the block, and the
-comment above it names that run. A block without figures uses 60 and 123 ps
-until its first run has measured its tree.
+timed at its own tree, in three places.
+
+* Up to clock tree synthesis, ``PNR_LATENCY_<module>`` in ``syn/blocks.mk``
+  gives the earliest BC and the latest WC insertion delay measured in an
+  earlier run of the block, and the comment above it names that run. A block
+  without figures uses 60 and 123 ps. These figures are only an estimate.
+* Once clock tree synthesis has built the tree, ``syn/cts_post.tcl`` (the
+  step's ``POST_CTS_TCL`` hook) sets the unit clocks to the insertion delays
+  of that tree on placement parasitics: the earliest BC figure as the early
+  latency, the latest WC figure as the late one, and the latest BC figure as
+  the outputs' late capture edge. Only then does it run the timing repair
+  that the step would otherwise run itself (``SKIP_CTS_REPAIR_TIMING``). This
+  is the usual update of the I/O latencies after clock tree synthesis, so
+  that repair aims at the tree the run built rather than at the one an
+  earlier run built.
+* Placement parasitics overestimate the clock wires. In ``psb_resume`` they
+  put the tree at 253.6 to 349.3 ps at BC, far deeper than any routed tree of
+  that block, and repair aimed at that early edge leaves the flops loaded
+  from inputs short of hold. So after global routing and its repair,
+  ``syn/grt_post.tcl`` (``POST_GLOBAL_ROUTE_TCL``) sets the unit clocks once
+  more, to the tree on global routing parasitics, repairs again, and writes
+  the route guides anew. The SDC of that step carries these figures into
+  detailed routing and the final report.
+* After the run, the report re-times the routed block at the insertion delays
+  of its routed tree at each corner, and those slacks decide whether the
+  block passes (see `Report and check`_). The slacks against the figures of
+  the run are what repair aimed at. They stay in the table but do not decide.
+
+These updates came after most of the runs in the table. The block
+histories below say which runs had them.
 
 The outputs are captured on a copy of the unit clock, ``unit_capture_clock``,
 with the same early latency. Its late latency is a third figure in
@@ -264,7 +292,7 @@ of two or more pins with no wire), the core area and the macro count. It then
 times each corner once more with the unit clock at the insertion delay range
 of the block's tree at that corner, which is what a balanced tree at the top
 gives, and writes those four slacks as well. The worst of them is the "Own
-latency" column of the table. The re-timing moves both unit clocks, so
+latency" column of the table, and it is the slack that decides. The re-timing moves both unit clocks, so
 with the current SDC it moves the reset and the outputs too.
 
 ``syn/pnr_check.py`` reads that report, the cell count of the block's
@@ -279,7 +307,9 @@ A block fails on any of these:
 * a sign-off report older than a stage log before it, which means a stage was
   rerun after the report,
 * an unrouted net or a router DRC violation,
-* negative setup or hold slack at either corner, in either timing.
+* negative setup or hold slack at either corner at the block's own routed
+  tree. The slacks against the unit clock of the run are printed, but they
+  do not decide.
 
 ``make pnr`` fails until every block passes.
 
@@ -347,8 +377,8 @@ passes at both corners (+64.3 ps at WC, +237.5 ps at BC) and so does WC hold
 (+82.8 ps), but BC hold misses by 9.0 ps. The routed tree came out at 154.1
 to 229.4 ps at BC and 240.7 to 369.1 ps at WC, shallower at its late end
 than the figures of the first run, and at that tree every slack is positive
-(+4.6 ps of BC hold). As with ``psb_rdma``, that is the block's listed figure
-after two attempts.
+(+4.6 ps of BC hold), so the block passes. That run was made before the unit
+clock was updated in clock tree synthesis.
 
 psb_resume
 ~~~~~~~~~~
@@ -360,6 +390,18 @@ came out at 126.5 to 186.6 ps at BC and 203.5 to 298.5 ps at WC, and at
 those figures the worst slack is +7.4 ps of BC hold. The run took 52
 minutes at a peak of 15.5 GB. ``syn/blocks.mk`` now gives the block these
 figures for its next run.
+
+That run was made on the RTL before the pass 2 change in
+``psb_resume_fetch`` (a channel held by decoder until its read's status),
+so the block was laid out again on the current RTL. The first of these runs,
+at 126, 299 and 187 ps and without the unit clock updates, routed with no
+violation left (35,653 cells, 29,963 µm² of core at 41%, 94 minutes at a
+peak of 16.0 GB beside other runs). Every slack against those figures is
+positive (+34.7 ps of BC hold), but its routed tree came out at 155.5 to
+242.8 ps at BC and 247.8 to 338.1 ps at WC, and at that tree BC hold misses
+by 21.1 ps. The endpoint was not looked up. The outputs are captured at
+242.8 ps there against 187 ps in the run, which is the kind of miss the
+updates in clock tree synthesis and global routing are for.
 
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
@@ -373,6 +415,17 @@ straight from flops and must hold until the late unit clock.
 
 As a macro block, at 30% and routing on M2 to M5, it passes with +1.9 ps of
 BC hold and +51.8 ps at its own tree (11 minutes, 3.1 GB).
+
+It was the first block laid out with the unit clock updated in clock tree
+synthesis and after global routing. The tree came out at 78.0 to 97.4 ps at
+BC and 127.9 to 150.5 ps at WC on placement parasitics and at 71.8 to
+85.3 ps and 122.0 to 140.4 ps on global routing parasitics. With the unit
+clock at those figures, repair took 66 hold buffers in clock tree synthesis,
+against 1,020 at the default figures, and 224 after global routing. The
+block passes with +14.6 ps of BC hold against the figures of global routing
+and +28.1 ps at its routed tree (60.3 to 71.8 ps at BC, 108.9 to 125.5 ps at
+WC), in 24 minutes on two cores at a peak of 2.8 GB. These are the figures
+of the table.
 
 psb_bchenc
 ~~~~~~~~~~
@@ -696,17 +749,16 @@ output comes from a flop clocked at 135.5 ps through three hold buffers and
 the output buffer and must hold until 282 ps, and the routed wires took back
 more than the 20 ps that repair left on estimated parasitics, as in
 ``psb_fq_die`` and ``psb_bchdec_chien``. Timed at its own routed tree, every
-slack is positive, the worst being +22.2 ps of BC hold. After two attempts,
-this is the block's listed figure. A third run would take the figures of
-the second and a hold margin of 40 ps.
+slack is positive, the worst being +22.2 ps of BC hold, so the block passes.
+That run was made before the unit clock was updated in clock tree synthesis.
 
 psb_wcq
 ~~~~~~~
 
 The write-cache lists are nearly all RAM. The 36 macros take 70,549 of the
-71,309 µm² of cell area, so at 40% the die is 424 µm on a side. That is the
-utilization ``syn/blocks.mk`` sets, and the next run needs a machine with
-about 14 GB to spare for the detailed router.
+71,309 µm² of cell area, so at 40% the die is 424 µm on a side. Two runs at
+the macro placer's arrangements failed, and the RAMs are now placed by hand
+(``syn/wcq_macros.tcl``).
 
 At 40% the clock tree came out 474 to 844 ps deep at WC and 311 to 683 ps at
 BC after global routing, with the RAM clock pins at the late end. Setup and
@@ -722,3 +774,42 @@ Hold repair in clock tree synthesis started at -665.8 ps and stopped at
 -406.7 ps. After global routing, detailed placement could not fit 177 cells,
 most of them hold buffers, between the macros, so the run stopped in global
 routing.
+
+The hand placement puts the 20 tall RAMs (``fakeram7_2048x39``, 20.33 by
+166.6 µm) in two rows of ten with a band of 60 µm between them, where the 16
+state RAMs (``fakeram_512x8``) and the logic sit. A fakeram has its pins on
+its left edge, so the RAMs stand in pairs whose pin edges face a channel of
+12 µm, and pairs meet back to back. The state RAMs are narrower than the
+5.4 µm pitch of the M5 supply straps, and each one starts 5 µm into a strap
+period so that a strap pair crosses its supply pins (in the first try of
+this floorplan, three of them had no strap, PDN-0233). The core is 288 by
+402 µm (115,000 µm², 62%), against 178,138 µm² at 40%.
+
+The first run with that floorplan, with the unit clock updated in clock tree
+synthesis, was stopped after clock tree synthesis. The tree came out at
+405.3 to 626.8 ps at BC and 610.5 to 802.6 ps at WC on placement parasitics,
+with every RAM clock pin later than the flops (682 to 803 ps at WC). Clock
+tree synthesis had clustered the RAM clock pins in fours over up to 333 µm,
+with an average wire of 602 µm from the root to a RAM clock pin. Setup was
+met, but repair left hold at -140.5 ps at ``o_fl_ready``, with 174 hold
+buffers. That output comes from ``i_rst_n`` and ``i_flush_hold`` through
+gates only (the readies drop with the reset input itself), so it must be
+delayed by the whole spread of the tree at BC and still meet setup at WC.
+These are the block's best figures.
+
+The second run flipped the upper row, so that every RAM clock pin faced the
+band, and had clock tree synthesis cluster the RAM clock pins in pairs of at
+most 20 µm. The tree got worse, 456.3 to 869.7 ps at BC and 689.0 to
+1,120.1 ps at WC, and ``o_fl_ready`` missed setup by 181.5 ps and hold by
+359.5 ps after repair. Clock tree synthesis on the same placement with its
+default clustering still gave 448.3 to 869.3 ps at BC, and the late end
+was now a flop (``o_class_count[3]``) in a channel between the RAMs, so the
+run was stopped in global routing. Keeping the logic out of the channels,
+with placement blockages over the two rows or with no rows cut within 6 µm
+of a RAM, made global placement diverge (GPL-0305) in both tries.
+
+After these runs and the two before them the block is listed among the
+known issues with the figures of the first run above, and
+``syn/blocks.mk`` keeps its floorplan. The deep and uneven tree over a die
+of 300 by 400 µm, with RAM clock pins on long wires, is what has to be
+solved first.

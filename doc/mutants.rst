@@ -187,7 +187,7 @@ Results
 
 The last full run was the ``make mutants`` stage of a clean-clone
 ``.ci/run`` on the RTL of this commit, with two jobs on a shared host. It
-took 558 s and 1,091 CPU seconds, the two top-level copies included. All 26
+took 1,091 s, the two top-level copies included. All 26
 rows that run were killed, m03 and m34 are equivalent and m28 and m33 are
 waived. Row m09 left the table before that run, when its line went with the
 pass 2 read rework, and m34 was drawn in its place.
@@ -326,7 +326,7 @@ Design state                                                         Mutant stat
 ==================================================================== ===================
 slot s of each slot register                                         slot (s + 1) mod 8
 ``open_slot_r`` of each decoder, each entry of ``g_lane[*].u_slots`` value plus 1, mod 8
-``open_r``, ``open_chan_r``, ``offer_r``, the FIFO pointers, counts equal
+``open_r``, ``open_chan_r``, ``offer_r``, the FIFO pointers, counts  equal
 ==================================================================== ===================
 
 No input is constrained, not even the reset. The first cycle is assumed to
