@@ -63,6 +63,12 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_MACRO_PLACEMENT_<module>``
      - script in ``syn/`` that places the macros instead of the macro placer
      - none
+   * - ``PNR_CTS_ARGS_<module>``
+     - options added to clock tree synthesis
+     - none
+   * - ``PNR_TREE_UPDATE_<module>``
+     - 0 to keep the unit clock at ``PNR_LATENCY`` through every repair
+     - 1, the unit clock moves to the built tree (see `The unit clock`_)
 
 Partition
 ---------
@@ -194,7 +200,9 @@ timed at its own tree, in three places.
   the run are what repair aimed at. They stay in the table but do not decide.
 
 These updates came after most of the runs in the table. The block
-histories below say which runs had them.
+histories below say which runs had them. ``psb_fq_die`` runs without them,
+because repair toward its built tree asks for more hold buffers on its
+outputs than the flow allows (see its history).
 
 The outputs are captured on a copy of the unit clock, ``unit_capture_clock``,
 with the same early latency. Its late latency is a third figure in
@@ -604,9 +612,16 @@ at 94.6 to 110.3 ps at BC and 164.1 to 188.6 ps at WC (37 minutes on a
 faster machine, 7.2 GB).
 
 As a macro block (block grid, routing on M2 to M5, 30% utilization) it
-passes too, with the figures of the table: +16.5 ps of BC hold and +24.3 ps
-at its own tree. The die grew from 6,920 to 9,213 µm², and the run took 56
-minutes at a peak of 8.0 GB beside another layout.
+passes too: +16.5 ps of BC hold and +24.3 ps at its own tree. The die grew
+from 6,920 to 9,213 µm², and the run took 56 minutes at a peak of 8.0 GB
+beside another layout.
+
+Its run with the unit clock moved to the built tree gives the figures of
+the table. Clock tree synthesis built 153.3 to 177.2 ps at BC and 231.9 to
+260.1 ps at WC on placement parasitics, and global routing 126.3 to 143.2 ps
+and 199.8 to 222.0 ps. The block passes with +22.3 ps of BC hold and
++47.7 ps at its own routed tree, in 39 minutes at a peak of 8.2 GB beside
+another layout.
 
 psb_fq_die
 ~~~~~~~~~~
@@ -642,6 +657,17 @@ with the current SDC, passes with +13.6 ps of BC hold, its tree at 81.5 to
 is its run as a macro block, at the same 30% and routing on M2 to M5. It
 passes with +12.0 ps of BC hold and +32.1 ps at its own tree (36 minutes,
 6.7 GB).
+
+With the unit clock moved to its built tree after clock tree synthesis
+(110.9 to 143.5 ps at BC, 176.9 to 217.5 ps at WC), 1,712 endpoints were short
+of the 40 ps hold margin, nearly all of them outputs that come straight from
+flops. Repair gave most of them a buffer each and reached the buffer limit
+(RSZ-0060) after 3,452 buffers, so the run stopped in clock tree synthesis.
+The block therefore keeps the unit clock at its default figures through
+repair (``PNR_TREE_UPDATE_psb_fq_die``), as in its fifth run, and is signed
+off at its own routed tree like every block. Run that way again for the
+abstract of ``psb_fq``, it gave the same figures as the fifth run (27
+minutes, 6.8 GB).
 
 psb_fq
 ~~~~~~

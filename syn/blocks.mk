@@ -19,6 +19,10 @@
 # PNR_HALO_<module>    halo around each macro (x y, µm), default 2 2
 # PNR_MACRO_PLACEMENT_<module> script in syn/ that places the macros in
 #                      place of the macro placer
+# PNR_CTS_ARGS_<module> options added to clock tree synthesis
+# PNR_TREE_UPDATE_<module> 0 to keep the unit clock at PNR_LATENCY through
+#                      repair, default 1 (moved to the built tree after
+#                      clock tree synthesis and after global routing)
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -43,6 +47,10 @@ PNR_HALO_psb_bchdec = 6 6
 # on placement parasitics, gave 238.6 to 436.2 ps at BC and 354.4 to
 # 501.6 ps at WC, with the clock pins of the macro blocks at the late end.
 PNR_LATENCY_psb_bchdec = 239 502 436
+PNR_CTS_ARGS_psb_bchdec = -macro_clustering_size 1 -macro_clustering_max_diameter 20
+PNR_DIE_psb_bchdec = 0 0 298 232
+PNR_CORE_psb_bchdec = 5 5 293 227
+PNR_MACRO_PLACEMENT_psb_bchdec = bchdec_macros.tcl
 
 # The Chien search's own clock tree measured 143 to 181 ps at BC and 232 to
 # 286 ps at WC in its routed layout at 35%, and at the top the flops across
@@ -71,10 +79,16 @@ PNR_MACROS_psb_fq      = psb_fq_done psb_fq_die
 # put two leaf buffers for their clock pins into those gaps, more than 100
 # rows from the nearest row, where detailed placement cannot reach.
 PNR_HALO_psb_fq        = 6 6
-# Its tree spans a die of 256 µm with macros on every side. Clock tree
-# synthesis in its third run, before repair and on placement parasitics,
-# gave 369.3 to 635.4 ps at BC and 532.6 to 834.2 ps at WC.
-PNR_LATENCY_psb_fq     = 369 834 635
+# The macro placer spread the in-flight table's register files over every
+# edge of a die 256 µm wide, and the tree that reached them came out at 369
+# to 635 ps at BC before repair. The macros are now placed by hand with their
+# clock pins close together on a smaller die, each macro clock pin gets its
+# own branch of the tree, and the unit clock takes the built tree after clock
+# tree synthesis, so no figures from that run are kept.
+PNR_DIE_psb_fq             = 0 0 230 220
+PNR_CORE_psb_fq            = 5 5 225 215
+PNR_MACRO_PLACEMENT_psb_fq = fq_macros.tcl
+PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 1 -macro_clustering_max_diameter 20
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304
@@ -107,6 +121,11 @@ PNR_UTIL_psb_fq_die = 30
 # The routed design lost 21.2 ps of hold slack against the estimate at
 # o_block[141], a flop-driven output, so repair aims higher here.
 PNR_HOLD_MARGIN_psb_fq_die = 40
+# Moved to its built tree (111 to 144 ps at BC), 1,712 of its outputs, most
+# of them straight from flops, sit within 40 ps of hold, and repair reached
+# the buffer limit (RSZ-0060) after 3,452 buffers. Repaired against the
+# default figures it passes at its own routed tree.
+PNR_TREE_UPDATE_psb_fq_die = 0
 # The RAM macros of psb_wcq are 99% of its cell area. At 40% (a die of
 # 424 µm) its detailed router grew past 11.1 GB, and at 55% the macro placer
 # left no room between the RAMs for the hold buffers. The RAMs are placed by

@@ -113,9 +113,14 @@ export PNR_LATENCY = $(or $(PNR_LATENCY_$(PNR_UNIT)),60 123)
 # Repair in clock tree synthesis runs from the step's hook, once the unit
 # clock has taken the insertion delays of the tree just built, and global
 # routing updates them again and repairs once more.
+ifneq ($(PNR_TREE_UPDATE_$(PNR_UNIT)),0)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(abspath $(SYN_DIR)/cts_post.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/grt_post.tcl)
+endif
+endif
+ifneq ($(PNR_CTS_ARGS_$(PNR_UNIT)),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets $(PNR_CTS_ARGS_$(PNR_UNIT))
 endif
 ifneq ($(PNR_MACRO_PLACEMENT_$(PNR_UNIT)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR)/$(PNR_MACRO_PLACEMENT_$(PNR_UNIT)))

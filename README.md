@@ -147,8 +147,8 @@ of the block's own routed tree at each corner. That is the "Own latency"
 column. The WC and BC columns are the slacks against the unit clock of the
 run, which repair aimed at, and do not decide. The flow moves the unit
 clock to the tree it has built, after clock tree synthesis and again after
-global routing, and only the `psb_bchdec_syn` row comes from a run with
-those updates. The decoder and the flash
+global routing, and only the `psb_bchdec_syn` and `psb_fq_done` rows come
+from runs with those updates. The decoder and the flash
 queue are laid out as their large submodules and then as the rest of the
 unit with those as macros. The method, the port constraints and the history
 of each block are in `doc/layout.rst`. Slacks are in picoseconds.
@@ -160,7 +160,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 20,101 | 27% | +796.4 | +78.6 | +1,226.7 | +10.4 | +4.7 | 0 | 0 | pass |
 | `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 11,670 | 31% | +1,082.8 | +94.4 | +1,412.2 | +20.7 | +17.2 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not routed, stopped in the detailed router and then in clock tree synthesis |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 32% | +181.3 | +78.5 | +383.8 | +16.5 | +24.3 | 0 | 0 | pass |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in clock tree synthesis |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,653 | 15 | 29,963 | 41% | +102.5 | +82.1 | +466.3 | +34.7 | -21.1 | 0 | 0 | fails BC hold at its own routed tree |
