@@ -596,10 +596,66 @@ early edge then had to be held for more than 350 ps. Clock tree synthesis on
 the placement of the second run, before repair, gives 238.6 to 436.2 ps at
 BC and 354.4 to 501.6 ps at WC, with the macro clock pins at the late end,
 and ``syn/blocks.mk`` now times the block at those figures (239, 502 and
-436 ps). After these two runs the block is listed among the known issues,
-and a third run at those figures has not been made. The spread of about
-200 ps between the parent's flops and the macro clock pins stays, as in
-``psb_fq``.
+436 ps). After these two runs the block is listed among the known issues.
+
+The macros are now placed by hand (``syn/bchdec_macros.tcl``) on a die of
+298 by 232 µm, where the macro placer had used 307 by 307 µm. The Chien and
+Berlekamp-Massey blocks stand at the top, turned so that their clock pins
+meet across a channel of 25 µm, and the syndrome block and the three chunk
+buffers stand below, 15.6 µm apart. Clock tree synthesis is asked to cluster
+macro clock pins one at a time within 20 µm (``PNR_CTS_ARGS_psb_bchdec``).
+With nine macro clock pins the tool built its macro tree in one level
+either way, so that option changed nothing here.
+
+This arrangement has so far run only as a trial, on abstracts that the three
+macro blocks wrote after their clock tree synthesis (the flow's
+``ABSTRACT_SOURCE`` set to ``4_cts``) rather than after routing, because
+their routed runs take about four hours in all. Their LEF views match what
+routed runs give, because the pins are placed before clock tree synthesis,
+but their timing models come from placement parasitics, and the Chien
+block's own tree is 220 to 315 ps deep at BC in them, against 143 to 181 ps
+routed. The results below are therefore not a layout of the block, and its
+row stays "not routed".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial on those abstracts
+     - Macro placer, 307 by 307 µm
+     - By hand, 298 by 232 µm
+   * - Tree after clock tree synthesis, BC (ps)
+     - 245.8 to 440.7
+     - 246.3 to 276.8
+   * - Tree after clock tree synthesis, WC (ps)
+     - 351.9 to 504.4
+     - 364.7 to 456.3
+   * - Endpoints short of hold before repair
+     - 239, worst -259.8 ps at ``u_syn/i_cw_short``
+     - 87
+   * - After hold repair in clock tree synthesis
+     - -38.8 ps left
+     - met, 152 buffers
+   * - Tree after global routing, BC and WC (ps)
+     - not run
+     - 227.8 to 246.2, 329.9 to 418.0
+   * - Routed
+     - not run
+     - 0 violations, every net routed
+   * - WC setup, WC hold, BC setup, BC hold (ps)
+     - not run
+     - +231.7, +55.6, +393.1, +4.6
+   * - At its own routed tree (ps)
+     - not run
+     - +29.6
+   * - Run
+     - 6 minutes to clock tree synthesis
+     - 26 minutes, 10.3 GB
+
+With the macro placer's arrangement, the clock reached ``u_syn/i_clk`` after
+277.8 ps on one wire from one of the two buffers of the macro tree, each of
+which drove four or five macro clock pins. By hand, the macro clock pins lie
+within about 90 by 70 µm,
+and the spread at BC dropped from 195 to 30 ps.
 
 psb_fq_done
 ~~~~~~~~~~~
@@ -721,8 +777,53 @@ hold repair's buffer limit reached (RSZ-0060). The spread of about 300 ps
 inside the block's own tree is more than repair can make up, so the next
 attempt needs a smaller die or a different macro arrangement.
 
-After these four runs the block is listed among the known issues with the
-figures of its clock tree, and no fifth run has been made.
+After these four runs the block was listed among the known issues with the
+figures of its clock tree.
+
+The next two runs take the macros out of the macro placer's hands
+(``syn/fq_macros.tcl``) and put them on a die of 230 by 220 µm, with the two
+tables at the top, the block pool and the in-flight table in one group at
+the bottom, and the unit clock moved to the built tree after clock tree
+synthesis. Clock tree synthesis clusters macro clock pins in pairs within
+20 µm (``PNR_CTS_ARGS_psb_fq``). Asked for clusters of one, as in
+``psb_bchdec``, the tool found no cluster at all for the 26 macro clock pins
+and crashed (signal 11 while writing the clock nets), so that run gave no
+result.
+
+In the fifth run the macro clock pins lay within about 130 by 70 µm, but the
+tree still came out at 330.7 to 611.4 ps at BC and 521.5 to 811.8 ps at WC.
+Repair found 5,730 endpoints short of hold and reached the buffer limit
+(RSZ-0060) after 12,227 buffers. A second clock tree synthesis on the same
+placement showed where the late end came from. The rows stop only 2 µm from
+a macro (the platform's ``MACRO_ROWS_HALO``), and flops had been placed in
+the strip of 4 µm left above the completion table and in the channel beside
+it. Their leaf buffers hung on a buffer of the fifth level 120 to 150 µm
+away, below the table, and one of those leaf stages took 373 ps at BC, so
+``u_place.held_r[19]`` got its clock at 705 ps against 349 ps for the
+earliest flop.
+
+The sixth run puts every macro one halo (6 µm) from the core edge, keeps the
+rows a halo away from each macro (``PNR_ROWS_HALO_psb_fq``), and stands the
+RAMs closer than two halos apart, so the only rows outside the main logic
+area are in the channel of 28 µm between the tables, which opens onto it.
+Clock tree synthesis then built 244.6 to 345.5 ps at BC and 374.5 to
+505.5 ps at WC, a spread of 101 ps against 281 ps, and hold repair met its
+margin with 9,172 buffers. Setup did not. 1,075 outputs missed it after
+repair, by up to 349.7 ps, all of them paths from ``i_rst_n``:
+``o_fw_tdata`` (1,024 bits), ``o_fr_tready``, ``o_fw_tvalid``,
+``o_fw_tlast``, ``o_lane_pg_ready`` and ``o_job_ready``. Every FIFO gates its
+valid and ready with the reset port, so that no transfer is taken in reset,
+and in ``psb_fq`` that gate sits at the start of long paths to the outputs.
+In ``psb_fq_route`` each lane's valid selects which channel's
+``o_fw_tdata`` carries its beat, and in ``psb_fq_read`` about fifteen levels
+of logic lie between the order FIFOs and ``o_fr_tready``. From an input that
+arrives 937.5 ps after the late unit clock edge, to an output due 1,250 ps
+before the early one, those paths have about 680 ps, and they take more
+than 1 ns. These are faults of the RTL, not of the layout. The data of a
+channel can follow the owner of its lock (a register, see ``a_owner``)
+rather than the lane's valid, and the ready needs fewer levels after the
+FIFO gates. Neither change has been made yet, so the block stays listed
+among the known issues.
 
 psb_regs
 ~~~~~~~~

@@ -17,6 +17,8 @@
 #                      figure as the outputs' late capture edge
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
 # PNR_HALO_<module>    halo around each macro (x y, µm), default 2 2
+# PNR_ROWS_HALO_<module> room without rows around each macro (x y, µm),
+#                      default the platform's 2 2
 # PNR_MACRO_PLACEMENT_<module> script in syn/ that places the macros in
 #                      place of the macro placer
 # PNR_CTS_ARGS_<module> options added to clock tree synthesis
@@ -88,7 +90,11 @@ PNR_HALO_psb_fq        = 6 6
 PNR_DIE_psb_fq             = 0 0 230 220
 PNR_CORE_psb_fq            = 5 5 225 215
 PNR_MACRO_PLACEMENT_psb_fq = fq_macros.tcl
-PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 1 -macro_clustering_max_diameter 20
+PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 2 -macro_clustering_max_diameter 20
+# The rows stopped 2 µm from each macro, and flops placed in the strips of
+# 4 µm left above the tables got their clock from buffers more than 100 µm
+# away, so no row comes within a halo of a macro here.
+PNR_ROWS_HALO_psb_fq       = 6 6
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -100,6 +100,10 @@ export ADDER_MAP_FILE :=
 
 # floorplan, from the block's row of syn/blocks.mk where it has one
 export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(PNR_UNIT)),2 2)
+ifneq ($(PNR_ROWS_HALO_$(PNR_UNIT)),)
+export MACRO_ROWS_HALO_X = $(word 1,$(PNR_ROWS_HALO_$(PNR_UNIT)))
+export MACRO_ROWS_HALO_Y = $(word 2,$(PNR_ROWS_HALO_$(PNR_UNIT)))
+endif
 ifneq ($(PNR_DIE_$(PNR_UNIT)),)
 export DIE_AREA  = $(PNR_DIE_$(PNR_UNIT))
 export CORE_AREA = $(PNR_CORE_$(PNR_UNIT))
