@@ -63,6 +63,9 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_MACRO_PLACEMENT_<module>``
      - script in ``syn/`` that places the macros instead of the macro placer
      - none
+   * - ``PNR_ROWS_HALO_<module>``
+     - room without rows around each macro (x y, µm)
+     - the platform's, 2 2
    * - ``PNR_CTS_ARGS_<module>``
      - options added to clock tree synthesis
      - none
@@ -784,7 +787,8 @@ The next two runs take the macros out of the macro placer's hands
 (``syn/fq_macros.tcl``) and put them on a die of 230 by 220 µm, with the two
 tables at the top, the block pool and the in-flight table in one group at
 the bottom, and the unit clock moved to the built tree after clock tree
-synthesis. Clock tree synthesis clusters macro clock pins in pairs within
+synthesis. Up to that point the block is timed at the default figures, since
+those of the third run described a tree that is no longer built. Clock tree synthesis clusters macro clock pins in pairs within
 20 µm (``PNR_CTS_ARGS_psb_fq``). Asked for clusters of one, as in
 ``psb_bchdec``, the tool found no cluster at all for the 26 macro clock pins
 and crashed (signal 11 while writing the clock nets), so that run gave no
