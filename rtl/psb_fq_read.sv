@@ -69,6 +69,12 @@ module psb_fq_read
   localparam int TRAILER_QUEUE = 2;
   localparam int CHAN_QUEUE = 4;
   localparam int KIND_QUEUE = 8;
+  localparam int OUT_QUEUE = 2;
+  localparam int ORDER_COUNT_W = $clog2(CHAN_QUEUE + 1);
+  localparam int FULL_COUNT_W = $clog2(FULL_QUEUE + 1);
+  localparam int TRAILER_COUNT_W = $clog2(TRAILER_QUEUE + 1);
+  localparam int KIND_COUNT_W = $clog2(KIND_QUEUE + 1);
+  localparam int OUT_COUNT_W = $clog2(OUT_QUEUE + 1);
   localparam int CW_BEAT_W = 8;
   localparam int CW_COUNT_W = 5;
   localparam int PENDING_W = SLOT_AW + 1;
@@ -86,70 +92,75 @@ module psb_fq_read
     logic              short_cw;
   } cw_beat_t;
 
-  logic                                       run_r;
+  logic                                            run_r;
 
   // holding registers, the scan read's and one page read's a decoder
-  logic       [    HOLDS-1:0]                 hold_valid_r;
-  read_req_t  [    HOLDS-1:0]                 hold_r;
-  logic       [    HOLDS-1:0][   SLOT_AW-1:0] hold_slot;
-  logic       [    HOLDS-1:0][   CHAN_IW-1:0] hold_chan;
-  logic       [    HOLDS-1:0][    DEC_IW-1:0] hold_dec;
-  logic       [    HOLDS-1:0]                 hold_trailer;
-  logic       [    HOLDS-1:0]                 can_issue;
-  logic       [  HOLD_IW-1:0]                 first_hold;
-  logic       [  HOLD_IW-1:0]                 sel;
-  logic       [  HOLD_IW-1:0]                 sel_r;
-  logic                                       shown_r;
-  logic                                       issue;
-  reader_t                                    issue_reader;
-  full_read_t                                 issue_full;
-  logic       [DIE_SLOTS-1:0]                 reading_r;
-  logic       [DIE_SLOTS-1:0]                 reading_nxt;
-  logic       [PENDING_W-1:0]                 pending_r;
-  logic       [PENDING_W-1:0]                 pending_nxt;
-  logic                                       sts_take;
-  logic       [ DECODERS-1:0]                 page_open_r;
-  logic       [DIE_SLOTS-1:0]                 page_die_r;
-  logic       [DIE_SLOTS-1:0][    DEC_IW-1:0] page_die_dec_r;
-  logic       [ DECODERS-1:0]                 page_status;
+  logic       [    HOLDS-1:0]                      hold_valid_r;
+  read_req_t  [    HOLDS-1:0]                      hold_r;
+  logic       [    HOLDS-1:0][        SLOT_AW-1:0] hold_slot;
+  logic       [    HOLDS-1:0][        CHAN_IW-1:0] hold_chan;
+  logic       [    HOLDS-1:0][         DEC_IW-1:0] hold_dec;
+  logic       [    HOLDS-1:0]                      hold_trailer;
+  logic       [    HOLDS-1:0]                      can_issue;
+  logic       [  HOLD_IW-1:0]                      first_hold;
+  logic       [  HOLD_IW-1:0]                      sel;
+  logic       [  HOLD_IW-1:0]                      sel_r;
+  logic                                            shown_r;
+  logic                                            issue;
+  reader_t                                         issue_reader;
+  full_read_t                                      issue_full;
+  logic       [DIE_SLOTS-1:0]                      reading_r;
+  logic       [DIE_SLOTS-1:0]                      reading_nxt;
+  logic       [PENDING_W-1:0]                      pending_r;
+  logic       [PENDING_W-1:0]                      pending_nxt;
+  logic                                            sts_take;
+  logic       [ DECODERS-1:0]                      page_open_r;
+  logic       [DIE_SLOTS-1:0]                      page_die_r;
+  logic       [DIE_SLOTS-1:0][         DEC_IW-1:0] page_die_dec_r;
+  logic       [ DECODERS-1:0]                      page_status;
 
   // channel reader order
-  logic       [ CHANNELS-1:0]                 chan_push_ready;
-  logic       [ CHANNELS-1:0]                 chan_valid;
-  reader_t    [ CHANNELS-1:0]                 chan_head;
-  logic       [ CHANNELS-1:0]                 chan_pop;
+  logic       [ CHANNELS-1:0]                      chan_push_ready;
+  logic       [ CHANNELS-1:0]                      chan_valid;
+  logic       [ CHANNELS-1:0][  ORDER_COUNT_W-1:0] chan_count;
+  reader_t    [ CHANNELS-1:0]                      chan_head;
+  logic       [ CHANNELS-1:0]                      chan_pop;
 
   // per decoder
-  logic       [ DECODERS-1:0]                 full_push_ready;
-  logic       [ DECODERS-1:0]                 full_valid;
-  full_read_t [ DECODERS-1:0]                 full_head;
-  logic       [ DECODERS-1:0]                 full_pop;
-  logic       [ DECODERS-1:0]                 trailer_push_ready;
-  logic       [ DECODERS-1:0]                 trailer_valid;
-  logic       [ DECODERS-1:0][   CHAN_IW-1:0] trailer_head;
-  logic       [ DECODERS-1:0]                 trailer_pop;
-  logic       [ DECODERS-1:0]                 full_match;
-  logic       [ DECODERS-1:0]                 trailer_match;
-  logic       [ DECODERS-1:0]                 trailer_waiting_r;
-  logic       [ DECODERS-1:0]                 in_cw_r;
-  logic       [ DECODERS-1:0]                 cur_trailer_r;
-  logic       [ DECODERS-1:0]                 use_trailer;
-  logic       [ DECODERS-1:0][   CHAN_IW-1:0] src_chan;
-  logic       [ DECODERS-1:0]                 src_match;
-  logic       [ DECODERS-1:0]                 room;
-  logic       [ DECODERS-1:0]                 take;
-  logic       [ DECODERS-1:0]                 short_cw;
-  logic       [ DECODERS-1:0]                 cw_last;
-  logic       [ DECODERS-1:0]                 read_last;
-  logic       [ DECODERS-1:0][ CW_BEAT_W-1:0] beat_r;
-  logic       [ DECODERS-1:0][CW_COUNT_W-1:0] cw_r;
-  logic       [ DECODERS-1:0]                 out_push_ready;
-  logic       [ DECODERS-1:0]                 out_valid;
-  cw_beat_t   [ DECODERS-1:0]                 out_in;
-  cw_beat_t   [ DECODERS-1:0]                 out_head;
-  logic       [ DECODERS-1:0]                 kind_push_ready;
-  logic       [ DECODERS-1:0]                 page_done_r;
-  logic                                       idle_r;
+  logic       [ DECODERS-1:0]                      full_push_ready;
+  logic       [ DECODERS-1:0]                      full_valid;
+  logic       [ DECODERS-1:0][   FULL_COUNT_W-1:0] full_count;
+  full_read_t [ DECODERS-1:0]                      full_head;
+  logic       [ DECODERS-1:0]                      full_pop;
+  logic       [ DECODERS-1:0]                      trailer_push_ready;
+  logic       [ DECODERS-1:0]                      trailer_valid;
+  logic       [ DECODERS-1:0][TRAILER_COUNT_W-1:0] trailer_count;
+  logic       [ DECODERS-1:0][        CHAN_IW-1:0] trailer_head;
+  logic       [ DECODERS-1:0]                      trailer_pop;
+  logic       [ DECODERS-1:0]                      full_match;
+  logic       [ DECODERS-1:0]                      trailer_match;
+  logic       [ DECODERS-1:0]                      trailer_waiting_r;
+  logic       [ DECODERS-1:0]                      in_cw_r;
+  logic       [ DECODERS-1:0]                      cur_trailer_r;
+  logic       [ DECODERS-1:0]                      use_trailer;
+  logic       [ DECODERS-1:0][        CHAN_IW-1:0] src_chan;
+  logic       [ DECODERS-1:0]                      src_match;
+  logic       [ DECODERS-1:0]                      room;
+  logic       [ DECODERS-1:0]                      take;
+  logic       [ DECODERS-1:0]                      short_cw;
+  logic       [ DECODERS-1:0]                      cw_last;
+  logic       [ DECODERS-1:0]                      read_last;
+  logic       [ DECODERS-1:0][      CW_BEAT_W-1:0] beat_r;
+  logic       [ DECODERS-1:0][     CW_COUNT_W-1:0] cw_r;
+  logic       [ DECODERS-1:0]                      out_push_ready;
+  logic       [ DECODERS-1:0][    OUT_COUNT_W-1:0] out_count;
+  logic       [ DECODERS-1:0]                      out_valid;
+  cw_beat_t   [ DECODERS-1:0]                      out_in;
+  cw_beat_t   [ DECODERS-1:0]                      out_head;
+  logic       [ DECODERS-1:0]                      kind_push_ready;
+  logic       [ DECODERS-1:0][   KIND_COUNT_W-1:0] kind_count;
+  logic       [ DECODERS-1:0]                      page_done_r;
+  logic                                            idle_r;
 
   // Holding registers
   assign o_rreq_ready = run_r && !hold_valid_r[HOLD_SCAN];
@@ -277,20 +288,25 @@ module psb_fq_read
         .i_push_valid(issue && 32'(hold_chan[sel]) == chan),
         .o_push_ready(chan_push_ready[chan]),
         .i_push_data (issue_reader),
-        .o_pop_valid (chan_valid[chan]),
+        /* verilator lint_off PINCONNECTEMPTY */  // fill level used instead
+        .o_pop_valid (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .i_pop_ready (chan_pop[chan]),
         .o_pop_data  (chan_head[chan]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count     (chan_count[chan])
     );
+    assign chan_valid[chan] = chan_count[chan] != '0;
   end
 
+  // The FIFOs gate their handshakes with i_rst_n. The read path here works
+  // from their fill levels instead and the reset gates o_fr_tready at the
+  // port, because a gate at each FIFO put the reset port at the start of
+  // fifteen levels of logic to that output.
   always_comb begin
     chan_pop    = '0;
     o_fr_tready = '0;
     for (int decoder = 0; decoder < DECODERS; decoder++) begin
-      if (src_match[decoder] && room[decoder]) o_fr_tready[src_chan[decoder]] = 1'b1;
+      if (i_rst_n && src_match[decoder] && room[decoder]) o_fr_tready[src_chan[decoder]] = 1'b1;
       if (take[decoder] && read_last[decoder]) chan_pop[src_chan[decoder]] = 1'b1;
     end
   end
@@ -306,13 +322,14 @@ module psb_fq_read
         .i_push_valid(issue && !hold_trailer[sel] && 32'(hold_dec[sel]) == decoder),
         .o_push_ready(full_push_ready[decoder]),
         .i_push_data (issue_full),
-        .o_pop_valid (full_valid[decoder]),
+        /* verilator lint_off PINCONNECTEMPTY */  // fill level used instead
+        .o_pop_valid (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .i_pop_ready (full_pop[decoder]),
         .o_pop_data  (full_head[decoder]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count     (full_count[decoder])
     );
+    assign full_valid[decoder] = full_count[decoder] != '0;
 
     psb_fifo #(
         .WIDTH(CHAN_IW),
@@ -323,13 +340,14 @@ module psb_fq_read
         .i_push_valid(issue && hold_trailer[sel] && 32'(hold_dec[sel]) == decoder),
         .o_push_ready(trailer_push_ready[decoder]),
         .i_push_data (hold_chan[sel]),
-        .o_pop_valid (trailer_valid[decoder]),
+        /* verilator lint_off PINCONNECTEMPTY */  // fill level used instead
+        .o_pop_valid (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .i_pop_ready (trailer_pop[decoder]),
         .o_pop_data  (trailer_head[decoder]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count     (trailer_count[decoder])
     );
+    assign trailer_valid[decoder] = trailer_count[decoder] != '0;
 
     assign full_match[decoder] = full_valid[decoder] &&
         chan_valid[full_head[decoder].chan] &&
@@ -396,15 +414,16 @@ module psb_fq_read
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push_valid(take[decoder] && !in_cw_r[decoder]),
-        .o_push_ready(kind_push_ready[decoder]),
+        /* verilator lint_off PINCONNECTEMPTY */  // fill level used instead
+        .o_push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
         .i_push_data (use_trailer[decoder]),
         .o_pop_valid (o_dec_kind_valid[decoder]),
         .i_pop_ready (i_dec_kind_ready[decoder]),
         .o_pop_data  (o_dec_kind_trailer[decoder]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count     (kind_count[decoder])
     );
+    assign kind_push_ready[decoder] = kind_count[decoder] != KIND_COUNT_W'(KIND_QUEUE);
 
     assign out_in[decoder] = '{
             data: i_fr_tdata[src_chan[decoder]],
@@ -414,20 +433,21 @@ module psb_fq_read
 
     psb_fifo #(
         .WIDTH($bits(cw_beat_t)),
-        .DEPTH(2)
+        .DEPTH(OUT_QUEUE)
     ) u_out (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push_valid(take[decoder]),
-        .o_push_ready(out_push_ready[decoder]),
+        /* verilator lint_off PINCONNECTEMPTY */  // fill level used instead
+        .o_push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
         .i_push_data (out_in[decoder]),
         .o_pop_valid (out_valid[decoder]),
         .i_pop_ready (i_dec_cw_ready[decoder]),
         .o_pop_data  (out_head[decoder]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .o_count     (out_count[decoder])
     );
+    assign out_push_ready[decoder] = out_count[decoder] != OUT_COUNT_W'(OUT_QUEUE);
 
     assign o_dec_cw_valid[decoder] = out_valid[decoder];
     assign o_dec_cw_data[decoder]  = out_head[decoder].data;

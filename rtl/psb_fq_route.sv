@@ -125,14 +125,23 @@ module psb_fq_route
   // channel streams, at most one lane each
   always_comb begin
     o_fw_tvalid = '0;
-    o_fw_tdata  = '0;
     o_fw_tlast  = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (out_valid[lane]) begin
         o_fw_tvalid[head_chan[lane]] = 1'b1;
-        o_fw_tdata[head_chan[lane]]  = beat_head[lane].data;
         o_fw_tlast[head_chan[lane]]  = beat_head[lane].last;
       end
+    end
+  end
+
+  // A channel's data comes from the lane that owns its lock, which is the
+  // only lane that can stream to it (a_owner). Selected by the valids, the
+  // 1,024 data outputs sat behind the FIFOs' reset gates.
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_chan_data
+    if (LANES > 1) begin : g_select
+      assign o_fw_tdata[chan] = beat_head[owner_r[chan]].data;
+    end else begin : g_single
+      assign o_fw_tdata[chan] = beat_head[0].data;
     end
   end
 
