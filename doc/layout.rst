@@ -823,11 +823,12 @@ In ``psb_fq_route`` each lane's valid selects which channel's
 of logic lie between the order FIFOs and ``o_fr_tready``. From an input that
 arrives 937.5 ps after the late unit clock edge, to an output due 1,250 ps
 before the early one, those paths have about 680 ps, and they take more
-than 1 ns. These are faults of the RTL, not of the layout. The data of a
-channel can follow the owner of its lock (a register, see ``a_owner``)
-rather than the lane's valid, and the ready needs fewer levels after the
-FIFO gates. Neither change has been made yet, so the block stays listed
-among the known issues.
+than 1 ns. These were faults of the RTL, not of the layout. The data of a
+channel now follows the lane that owns its lock (a register, see
+``a_owner``) rather than the lane's valid, and ``psb_fq_read`` works from
+the fill levels of its FIFOs and gates ``o_fr_tready`` with the reset at the
+port only. Both changes pass the unit and top-level tests, but the block has
+not been laid out on them yet, so it stays listed among the known issues.
 
 psb_regs
 ~~~~~~~~

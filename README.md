@@ -177,7 +177,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of `psb_fq` | not routed in six runs: with the macros placed by hand its tree spreads over 101 ps and hold is met, but 1,075 outputs miss setup by up to 349.7 ps on paths from `i_rst_n` through the FIFO gates, an RTL fault in `psb_fq_route` and `psb_fq_read` (`doc/layout.rst`) |
+| Layout of `psb_fq` | not routed in six runs: with the macros placed by hand its tree spreads over 101 ps and hold is met, but 1,075 outputs miss setup by up to 349.7 ps on paths from `i_rst_n` through the FIFO gates, an RTL fault in `psb_fq_route` and `psb_fq_read`, since changed and not yet laid out (`doc/layout.rst`) |
 | Layout of `psb_bchdec` | not routed in two runs. With the macros placed by hand, a trial on the macro blocks' abstracts from before routing routed clean and met every slack (+29.6 ps at its own tree), but the macro blocks have not been laid out again to give the parent routed abstracts (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree (`doc/layout.rst`) |
