@@ -828,7 +828,20 @@ channel now follows the lane that owns its lock (a register, see
 ``a_owner``) rather than the lane's valid, and ``psb_fq_read`` works from
 the fill levels of its FIFOs and gates ``o_fr_tready`` with the reset at the
 port only. Both changes pass the unit and top-level tests, but the block has
-not been laid out on them yet, so it stays listed among the known issues.
+not been laid out on them yet.
+
+The sixth run went on to global routing on the earlier RTL and stopped there
+with congestion (GRT-0116) after 30 extra iterations: 61,078 overflows, most
+of them on M6 (26,616) and M7 (18,659), the only layers that cross the macro
+blocks. At placement, 12.3% of the routing tiles were already over capacity.
+A die of 230 by 220 µm is too small for the wiring of this block over its
+macros. The run took about 75 minutes to that point, 46 of them in global
+routing.
+
+After these two runs with the macros placed by hand, the large build's
+``psb_fq`` is listed among the known issues, and the flash queue is laid out
+whole and flat at the small build's parameters (``psb_fq_small``: 8
+channels, 4 dies, 1 lane, 1 decoder, 768 pages, 2,048 entries).
 
 psb_regs
 ~~~~~~~~

@@ -454,28 +454,29 @@ CI time
 -------
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
-minutes on two cores and 30 minutes on eight. On two cores
-(``taskset -c 0,1``, two jobs), on the RTL and testbench of this commit,
-with two layout runs on the remaining six cores, the run took 67 min 57 s
-and 7,739 CPU seconds. Eight cores were not measured on this RTL and
-testbench. A later clean-clone run on the same RTL and testbench, with four
-jobs (``CI_JOBS=4``) on an eight-core machine that was also running a layout,
-the netlist build of ``netlist-test`` and a synthesis, passed in 70 min 8 s
-and about 11,900 CPU seconds, with the same coverage and mutation results.
-That run does not measure either target.
+minutes on two cores and 30 minutes on eight. The latest run, on the current
+RTL and testbench, used six jobs (``CI_JOBS=6``) on an eight-core machine
+that was also running one layout, and passed in 28 min 28 s and about 6,280
+CPU seconds. The two-core figure comes from the RTL before the change to the
+reset paths of ``psb_fq_read`` and ``psb_fq_route`` (``taskset -c 0,1``,
+two jobs, with two layout runs on the other six cores), and two cores have
+not been measured since. Neither run was on an idle machine.
 
-=============== ========= =========
-Stage           Two cores Four jobs
-=============== ========= =========
-lint and elab   43 s      39 s
-test            2,787 s   3,028 s
-coverage        3 s       5 s
-formal          151 s     143 s
-mutants         1,091 s   991 s
-=============== ========= =========
+=============== ========================= ===================
+Stage           Two cores, earlier RTL    Six jobs, current
+=============== ========================= ===================
+lint and elab   43 s                      25 s
+test            2,787 s                   1,171 s
+coverage        3 s                       2 s
+formal          151 s                     87 s
+mutants         1,091 s                   423 s
+total           67 min 57 s               28 min 28 s
+=============== ========================= ===================
 
-The coverage and mutation figures of ``doc/coverage.rst`` and
-``doc/mutants.rst`` come from this run.
+Both runs gave lines 99.3% and branches 98.3%, with 13 of 13 cover
+properties hit, and 26 mutants killed, 2 equivalent and 2 waived. The
+figures of ``doc/coverage.rst`` and ``doc/mutants.rst`` come from the
+two-core run.
 
 Other results
 -------------

@@ -1,5 +1,6 @@
 # Layout blocks of the large build, in the order `make pnr` runs them
 #
+# PNR_MODULE_<block>   module of a block that is not named after it
 # PNR_PARAMS_<module>  parameters at the large build, as a Tcl list of name
 #                      and value. Where a block has none, its defaults are
 #                      the large build's and its parent passes the same.
@@ -34,7 +35,7 @@
 PNR_BLOCKS = \
 	psb_bchdec_syn psb_bchenc \
 	psb_bchdec_chien psb_bchdec_bm psb_bchdec \
-	psb_fq_done psb_fq_die psb_fq \
+	psb_fq_done psb_fq_die psb_fq psb_fq_small \
 	psb_resume psb_ckpt psb_regs psb_rdma \
 	psb_fence psb_pwrmon psb_seq psb_wcq
 
@@ -95,6 +96,12 @@ PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 2 -macro_clustering_max_diam
 # 4 µm left above the tables got their clock from buffers more than 100 µm
 # away, so no row comes within a halo of a macro here.
 PNR_ROWS_HALO_psb_fq       = 6 6
+
+# The whole flash queue, flat, at the small build's parameters. The large
+# build's psb_fq has not been routed (doc/layout.rst), and a block past
+# 40,000 cells may be laid out at a reduced size.
+PNR_MODULE_psb_fq_small = psb_fq
+PNR_PARAMS_psb_fq_small = CHANNELS 8 DIES 4 LANES 1 DECODERS 1 MAX_PAGES 768 ENTRIES 2048
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -11,7 +11,7 @@ include $(SYN_DIR)/blocks.mk
 # The project Makefile includes this file too and exports the whole build's
 # names, so a block sets its own unconditionally.
 ifneq ($(PNR_UNIT),)
-export DESIGN_NAME        = $(PNR_UNIT)
+export DESIGN_NAME        = $(or $(PNR_MODULE_$(PNR_UNIT)),$(PNR_UNIT))
 export DESIGN_NICKNAME    = $(PNR_UNIT)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(PNR_UNIT))
 else

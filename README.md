@@ -132,7 +132,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 67 min 57 s on two cores, eight cores not measured | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 28 min 28 s with six jobs on eight cores beside a layout run; 67 min 57 s on two cores on the RTL before the last `psb_fq` change | `.ci/run` |
 
 ## Layout
 
