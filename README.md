@@ -162,7 +162,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not routed, stopped in the detailed router and then in clock tree synthesis |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, misses output setup from `i_rst_n` after clock tree synthesis |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,653 | 15 | 29,963 | 41% | +102.5 | +82.1 | +466.3 | +34.7 | -21.1 | 0 | 0 | fails BC hold at its own routed tree |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
@@ -177,7 +177,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of `psb_fq` | not routed in six runs: with the macros placed by hand its tree spreads over 101 ps and hold is met, but 1,075 outputs miss setup by up to 349.7 ps on paths from `i_rst_n` through the FIFO gates, an RTL fault in `psb_fq_route` and `psb_fq_read`, since changed and not yet laid out (`doc/layout.rst`) |
+| Layout of the large build's `psb_fq` | not routed in six runs. With the macros placed by hand on 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros, and 1,075 outputs missed setup from `i_rst_n`, an RTL fault since fixed and not yet laid out (`doc/layout.rst`) |
 | Layout of `psb_bchdec` | not routed in two runs. With the macros placed by hand, a trial on the macro blocks' abstracts from before routing routed clean and met every slack (+29.6 ps at its own tree), but the macro blocks have not been laid out again to give the parent routed abstracts (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree (`doc/layout.rst`) |
