@@ -843,6 +843,22 @@ After these two runs with the macros placed by hand, the large build's
 whole and flat at the small build's parameters (``psb_fq_small``: 8
 channels, 4 dies, 1 lane, 1 decoder, 768 pages, 2,048 entries).
 
+psb_fq_small
+~~~~~~~~~~~~
+
+The flash queue of the small build is laid out whole and flat, with its 2
+pool RAMs and 10 in-flight table register files placed by the macro
+placer, on a die of 148 by 148 µm at 40%. It is 42,906 cells after
+synthesis, past the 40,000 of a single run, so it is a reduced size by that
+rule too. The first run was made on the RTL with the reset paths of
+``psb_fq_read`` and ``psb_fq_route`` changed. Clock tree synthesis built
+255.9 to 319.5 ps at BC and 359.1 to 461.4 ps at WC, found no setup
+violation, and met the hold margin with 8,219 buffers. Global routing found
+1,710 endpoints short of hold on its parasitics and repair added 5,091
+buffers with no setup violation. The run was stopped after about 50
+minutes in the incremental global routing that follows that repair, to end
+the work session, so it has no routed figures and its row says so.
+
 psb_regs
 ~~~~~~~~
 
