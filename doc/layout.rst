@@ -856,8 +856,8 @@ rule too. The first run was made on the RTL with the reset paths of
 violation, and met the hold margin with 8,219 buffers. Global routing found
 1,710 endpoints short of hold on its parasitics and repair added 5,091
 buffers with no setup violation. The run was stopped after about 50
-minutes in the incremental global routing that follows that repair, to end
-the work session, so it has no routed figures and its row says so.
+minutes in the incremental global routing that follows that repair, for lack
+of time, so it has no routed figures and its row says so.
 
 psb_regs
 ~~~~~~~~
