@@ -16,12 +16,12 @@ set dbu [[ord::get_db_block] getDbUnitsPerMicron]
 set core_width [expr {double([$core dx]) / $dbu}]
 set core_height [expr {double([$core dy]) / $dbu}]
 
-# tables
-set done_size 98.158
-set die_size 81.876
-macro_at {^u_place\.u_done$} $halo [expr {$core_height - $halo - $done_size}] R0
-macro_at {^u_place\.u_die$} [expr {$core_width - $halo - $die_size}] \
-  [expr {$core_height - $halo - $die_size}] MY
+# tables, at the sizes of their masters
+lassign [macro_size {^u_place\.u_done$}] done_width done_height
+lassign [macro_size {^u_place\.u_die$}] die_width die_height
+macro_at {^u_place\.u_done$} $halo [expr {$core_height - $halo - $done_height}] R0
+macro_at {^u_place\.u_die$} [expr {$core_width - $halo - $die_width}] \
+  [expr {$core_height - $halo - $die_height}] MY
 
 # block pool, then the in-flight table in two rows of five
 set index 0
