@@ -72,6 +72,10 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_TREE_UPDATE_<module>``
      - 0 to keep the unit clock at ``PNR_LATENCY`` through every repair
      - 1, the unit clock moves to the built tree (see `The unit clock`_)
+   * - ``PNR_GRT_REROUTE_<module>``
+     - 1 to repair only at the updated unit clock after global routing and
+       route the block again from the start (see `The unit clock`_)
+     - 0, the flow repairs and routes incrementally, then the hook again
 
 Partition
 ---------
@@ -197,6 +201,14 @@ timed at its own tree, in three places.
   more, to the tree on global routing parasitics, repairs again, and writes
   the route guides anew. The SDC of that step carries these figures into
   detailed routing and the final report.
+* With ``PNR_GRT_REROUTE_<module>`` set, the flow's own repair in global
+  routing (``SKIP_INCREMENTAL_REPAIR``) is skipped, ``syn/grt_post.tcl``
+  runs the design repair and the timing repair once, at the updated figures,
+  and the block is routed again from the start instead of incrementally.
+  In ``psb_fq_small`` the flow's repair, still at the figures of clock tree
+  synthesis, took 5,091 hold buffers, detailed placement then moved cells by
+  60,289 µm in all, and the incremental route that followed ran for more
+  than 30 minutes where a whole route of the block takes 40 seconds.
 * After the run, the report re-times the routed block at the insertion delays
   of its routed tree at each corner, and those slacks decide whether the
   block passes (see `Report and check`_). The slacks against the figures of
@@ -333,15 +345,17 @@ design. A block without figures has not finished a run. The layout cell
 count comes from the block's flat synthesis in ``make pnr``.
 
 The ``make synth`` cell and macro counts (macros included in the cells) come
-from the hierarchical statistics of an earlier ``make synth`` run, on the RTL
-before the channel fix in ``psb_resume_fetch``, which had 395,881 cells and
-119 macros in all. The decoder blocks
-are those of decoder 0 and the encoder lane is lane 0. The two copies do not
-always map alike, for example the Berlekamp-Massey block of decoder 1 came out
-at 22,365 cells against 26,595. That run flattens the logic of the decoder
-itself into ``psb_top``, so the rest of ``psb_bchdec`` shows only its chunk
-buffer (386 cells). The logic of the top level (4,149 cells in the ``make
-synth`` run) and the assembled top are not laid out.
+from the ``make synth`` run of ``doc/gate_level.rst`` (398,639 cells and 119
+macros in all). ``scripts/synth_cells.py`` adds up, from that run's
+``synth_stat.txt``, the cells of every instance under a block's instance.
+The decoder blocks are those of decoder 0 and the encoder lane is lane 0.
+The two copies do not always map alike, for example the Berlekamp-Massey
+block of decoder 1 came out at 27,016 cells against 22,333. That run
+flattens the logic of the decoder itself and of ``psb_ckpt`` into
+``psb_top``, so the rest of ``psb_bchdec`` shows only its chunk buffer (386
+cells) and ``psb_ckpt`` only its submodules. The logic of the top level
+(3,987 cells in that run, with those two) and the assembled top are not laid
+out.
 
 Every block of the table with figures was laid out with the current SDC,
 and the blocks placed in ``psb_bchdec`` and ``psb_fq`` were laid out as
@@ -493,6 +507,12 @@ hold margin of 40 ps, and with those settings it passes.
      - 0.35
      - 143 and 286, outputs at 181
      - passes
+   * - fifth, as a macro block
+     - registered
+     - 25%
+     - 0.35
+     - moved to the built tree
+     - passes
 
 In the first layout the tree came out at 141 to 174 ps at BC and 225 to
 265 ps at WC after global routing. Timed against 60 and 123 ps, the
@@ -545,6 +565,16 @@ the run took 89 minutes at a peak of 17.4 GB, the most of any block so far.
 Every slack is positive, the worst being +10.4 ps of BC hold. Its tree came
 out at 148.3 to 186.7 ps at BC and 238.5 to 290.9 ps at WC, and at those
 figures the worst slack is +4.7 ps of BC hold.
+
+The fifth layout is the macro block again with the unit clock moved to the
+built tree, after clock tree synthesis and after global routing, and it
+gives the figures of the table. Clock tree synthesis built 219.7 to
+292.7 ps at BC and 321.5 to 401.6 ps at WC on placement parasitics, found
+335 endpoints short of hold and took 913 buffers. Global routing gave 169.9
+to 216.3 ps and 265.0 to 319.9 ps, and its repair took 385 more. The
+detailed router needed 38 minutes, and the run passes with +38.9 ps of BC
+hold, also at its own routed tree (144.9 to 183.6 ps at BC, 234.1 to
+286.9 ps at WC), in 53 minutes at a peak of 18.1 GB beside another layout.
 
 psb_bchdec_bm
 ~~~~~~~~~~~~~

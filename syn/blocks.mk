@@ -26,6 +26,9 @@
 # PNR_TREE_UPDATE_<module> 0 to keep the unit clock at PNR_LATENCY through
 #                      repair, default 1 (moved to the built tree after
 #                      clock tree synthesis and after global routing)
+# PNR_GRT_REROUTE_<module> 1 to skip the flow's repair in global routing and
+#                      route the block again after the repair at the updated
+#                      unit clock, default 0 (routed incrementally)
 #
 # A unit past about 50,000 cells does not fit one layout run in 24 GB, so
 # the decoder and the flash queue are laid out as their large submodules and
@@ -102,6 +105,10 @@ PNR_ROWS_HALO_psb_fq       = 6 6
 # 40,000 cells may be laid out at a reduced size.
 PNR_MODULE_psb_fq_small = psb_fq
 PNR_PARAMS_psb_fq_small = CHANNELS 8 DIES 4 LANES 1 DECODERS 1 MAX_PAGES 768 ENTRIES 2048
+# After the flow's repair in global routing (5,091 hold buffers, at the unit
+# clock of clock tree synthesis), detailed placement moved cells by 60,289 µm
+# in all and its incremental route ran for more than 30 minutes.
+PNR_GRT_REROUTE_psb_fq_small = 1
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -121,6 +121,10 @@ ifneq ($(PNR_TREE_UPDATE_$(PNR_UNIT)),0)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(abspath $(SYN_DIR)/cts_post.tcl)
 export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/grt_post.tcl)
+# The hook then does the repair of global routing alone (PNR_GRT_REROUTE).
+ifeq ($(PNR_GRT_REROUTE_$(PNR_UNIT)),1)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
 endif
 endif
 ifneq ($(PNR_CTS_ARGS_$(PNR_UNIT)),)
