@@ -20,17 +20,17 @@ smaller ones stay in flops. Lint, elab and simulation never see the macros.
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.
 
-The figures below come from a ``make synth`` run on the RTL of this commit,
-which took 21.6 minutes (Yosys 20.9 minutes on one core at a peak of
-1.3 GB) beside one layout run. An earlier run on the same RTL gave the same
-figures in 16.5 minutes beside two layout runs, and
-one on the RTL before the ``psb_ckpt`` output change took 9.5 minutes on an
-idle machine.
+The figures below come from a ``make synth`` run on the RTL of this commit
+(the RTL since the change to ``psb_fq_route`` and ``psb_fq_read`` that takes
+the reset port off the long paths to the flash queue's outputs), which took
+15.0 minutes (Yosys 13.4 minutes on one core at a peak of 1.3 GB) beside two
+layout runs. The run before that change gave 391,284 cells and the same
+slacks except the worst output path (+1,012.1 ps to ``o_fw_tdata[782]``).
 
 ======================== ======================== ==============================================
 Figure                   Target                   Measured
 ======================== ======================== ==============================================
-Whole large build        fits the flow, memories  391,284 cells, 119 of them macros, 150,125 µm²
+Whole large build        fits the flow, memories  398,639 cells, 119 of them macros, 150,994 µm²
                          in macros                of which 95,689 µm² in macros
 ======================== ======================== ==============================================
 
@@ -55,8 +55,8 @@ slow corner uses as it is.
      - ``u_fq.u_place`` ``table_waddr[0]`` to ``u_fq.u_place.u_die``
        ``o_free_pages[10]``
    * - to an output
-     - +1,012.1 ps
-     - a ``u_fq.u_route`` flop to ``o_fw_tdata[782]``
+     - +1,025.5 ps
+     - a ``u_fq.u_read`` flop to ``o_fr_tready[10]``
    * - through the resume page reads
      - +1,670.7 ps
      - ``u_resume.u_fetch``, from ``g_lane[1].u_check`` ``o_res_valid``
@@ -115,7 +115,8 @@ the netlist of the ``make synth`` run above it passes: 375 entries were
 sealed 152,181 cycles after the line dropped, as the RTL does in
 ``top-large_dump``, and the dump of 107 pages (94 data, 2 journal, 2 bitmap,
 8 tag) and the entry status are as the model predicts. The build took
-1,740 s and the run 210 s, beside a layout run and a CI run. A build of
+1,234 s (Verilator about 400 s, the C++ compile with two jobs the rest) and
+the run 47 s, beside two layout runs. A build of
 an older netlist took 1,260 s, of which Verilator took 405 s
 and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest.
 
@@ -153,7 +154,7 @@ A failure names the output and the first cycles in which it was wrong.
 The target is every control output known and at its reset level from the
 first cycle after reset. On the netlist of the ``make synth`` run above, all
 18 checked outputs were known and at level in all 500 cycles, and 8 of them
-were unknown before the reset edge. The compile took 52 s and the run 68 s,
-beside a layout run. An earlier build of this bench, run by hand with
+were unknown before the reset edge. The compile took 38 s and the run 44 s,
+beside two layout runs. An earlier build of this bench, run by hand with
 ``+reset_cycles=0``, failed with 16 outputs unknown in every cycle, so the
 check does see a netlist that is not reset.

@@ -588,6 +588,15 @@ from 7,430 violations after the first pass to none, and the whole run takes
 passes with +20.7 ps of BC hold (+17.2 ps at its own tree), 137 minutes
 including 23 minutes held before detailed routing, at 9.5 GB.
 
+Laid out again as a macro block with the unit clock moved to the built tree,
+it gives the figures of the table. Clock tree synthesis built 144.9 to
+186.0 ps at BC and 221.5 to 270.1 ps at WC on placement parasitics and took
+562 hold buffers, global routing gave 120.5 to 147.6 ps and 191.9 to
+227.7 ps and took 322 more, and the detailed router needed 26 minutes on
+five threads. The block passes with +23.2 ps of BC hold and +49.8 ps at its
+own routed tree (97.7 to 118.2 ps at BC, 166.2 to 195.8 ps at WC), in 36
+minutes at a peak of 10.2 GB beside another layout.
+
 psb_bchdec
 ~~~~~~~~~~
 

@@ -128,7 +128,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Fence, lists and seal invariants and the DRAM lane turn at small sizes](doc/formal.rst#results) | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.3% | `make coverage` |
 | [Mutation check, 30 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 and m34 equivalent, m28 and m33 waived, none survived | `mutants`, `mutant-m34-proof` (outside CI) |
-| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 391,284 cells, 119 of them macros | `make synth` (outside CI) |
+| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 398,639 cells, 119 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
@@ -156,16 +156,16 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `psb_bchdec_syn` | M = 14, T = 16, P = 32 | 5,566 | 5,392 | 0 | 2,637 | 32% | +213.7 | +37.2 | +407.6 | +14.6 | +28.1 | 0 | 0 | pass |
-| `psb_bchenc` | M = 14, T = 16 | 9,481 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
-| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,416 | 33,302 | 0 | 20,101 | 27% | +796.4 | +78.6 | +1,226.7 | +10.4 | +4.7 | 0 | 0 | pass |
-| `psb_bchdec_bm` | M = 14, T = 16 | 26,595 | 26,665 | 0 | 11,670 | 31% | +1,082.8 | +94.4 | +1,412.2 | +20.7 | +17.2 | 0 | 0 | pass |
+| `psb_bchenc` | M = 14, T = 16 | 9,431 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
+| `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,534 | 33,302 | 0 | 20,101 | 27% | +809.3 | +74.9 | +1,201.3 | +38.9 | +38.9 | 0 | 0 | pass |
+| `psb_bchdec_bm` | M = 14, T = 16 | 22,333 | 26,665 | 0 | 11,670 | 30% | +1,145.5 | +50.0 | +1,388.5 | +23.2 | +49.8 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not routed, stopped in the detailed router and then in clock tree synthesis |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 24,242, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 42,906 | 12 | | | | | | | | | | not finished, stopped for time in global routing |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,773 | 35,653 | 15 | 29,963 | 41% | +102.5 | +82.1 | +466.3 | +34.7 | -21.1 | 0 | 0 | fails BC hold at its own routed tree |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,139 | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,869 | 35,653 | 15 | 29,963 | 41% | +102.5 | +82.1 | +466.3 | +34.7 | -21.1 | 0 | 0 | fails BC hold at its own routed tree |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | pass |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
