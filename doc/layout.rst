@@ -57,6 +57,10 @@ can change the following settings, each named with the module as suffix
    * - ``PNR_HOLD_MARGIN_<module>``
      - hold slack that repair aims for (ps)
      - 20
+   * - ``PNR_GRT_HOLD_MARGIN_<module>``
+     - the same for the repair at the updated unit clock after global
+       routing, the last before detailed routing (ps)
+     - ``PNR_HOLD_MARGIN``
    * - ``PNR_HALO_<module>``
      - halo around each macro (x y, µm)
      - 2 2
@@ -303,7 +307,10 @@ at their outputs against that estimate. That margin is not always enough.
 ``psb_fq_die`` lost at least 21.2 ps at ``o_block[141]`` and
 ``psb_bchdec_chien`` 24.4 ps at ``o_res_mask[30]``, each at one flop-driven
 output, so those two blocks aim 40 ps above zero
-(``PNR_HOLD_MARGIN_<module>``).
+(``PNR_HOLD_MARGIN_<module>``). ``psb_fq_small`` lost at least 21.4 ps
+inside the block, at the write data of a register file, but at 40 ps its
+repair in clock tree synthesis reached the buffer limit, so it aims 40 ps
+above zero only after global routing (``PNR_GRT_HOLD_MARGIN_<module>``).
 
 Report and check
 ----------------
@@ -451,6 +458,8 @@ block passes with +14.6 ps of BC hold against the figures of global routing
 and +28.1 ps at its routed tree (60.3 to 71.8 ps at BC, 108.9 to 125.5 ps at
 WC), in 24 minutes on two cores at a peak of 2.8 GB. These are the figures
 of the table.
+Laid out again the same way in the work folder of the decoder's parent run,
+it gave the same slacks (8 minutes in all on four threads, 3.4 GB).
 
 psb_bchenc
 ~~~~~~~~~~
@@ -895,8 +904,41 @@ rule too. The first run was made on the RTL with the reset paths of
 violation, and met the hold margin with 8,219 buffers. Global routing found
 1,710 endpoints short of hold on its parasitics and repair added 5,091
 buffers with no setup violation. The run was stopped after about 50
-minutes in the incremental global routing that follows that repair, for lack
-of time, so it has no routed figures and its row says so.
+minutes in the incremental global routing that follows that repair.
+
+That repair aimed at the unit clock of clock tree synthesis, and detailed
+placement then moved cells by 60,289 µm in all to fit the 5,091 buffers,
+so the incremental route had nearly every net to route again. The second
+run went on from the same clock tree synthesis with the flow's repair in
+global routing skipped (``PNR_GRT_REROUTE_psb_fq_small``). On global routing
+parasitics the tree came out at 194.7 to 255.6 ps at BC and 295.9 to
+389.3 ps at WC, and at those figures repair found one endpoint short of the
+margin and took one hold buffer. Routing the whole block again took 53
+seconds and the global routing step 9 minutes. The detailed router went
+from 12,023 violations after its first pass to none in 59 minutes on three
+threads, at a peak of 16.3 GB.
+
+The routed block (21,273 µm² of core at 45%) misses BC hold by 1.4 ps at
+its own routed tree (155.0 to 211.6 ps at BC, 250.0 to 331.5 ps at WC), and
+the miss lies inside the block: from ``u_place.job_r[268]`` to the write
+data of an in-flight table register file, whose library asks for 50 ps of
+hold, with the register file's clock 7.6 ps later than the flop's. Repair
+had left that path at least 20 ps above zero on global routing parasitics,
+and the routed wires took more than that back, as at the outputs of
+``psb_fq_die`` and ``psb_bchdec_chien``. Every other slack at its own tree
+is positive (WC setup +437.3 ps, WC hold +81.1 ps, BC setup +663.2 ps).
+Against the figures of global routing, BC hold misses by 30.4 ps at
+``o_lane_job_hdr[19]``, captured there at 255.6 ps against 211.6 ps on the
+routed tree. The run took 82 minutes in all.
+
+The third run aimed hold repair 40 ps above zero, as those two blocks do,
+from clock tree synthesis on. There, at the tree on placement parasitics
+(255.9 to 319.5 ps at BC), 3,687 endpoints were short of that margin, and
+repair reached the buffer limit (RSZ-0060) after 9,371 buffers with
+``u_read.hold_r[4]`` still 71.1 ps short. The fourth run keeps 20 ps in
+clock tree synthesis and aims 40 ps above zero only in the repair at the
+updated unit clock after global routing (``PNR_GRT_HOLD_MARGIN_psb_fq_small``),
+the last one before detailed routing.
 
 psb_regs
 ~~~~~~~~

@@ -17,6 +17,8 @@
 #                      60 123 (psb_bchdec_syn), and optionally the latest BC
 #                      figure as the outputs' late capture edge
 # PNR_HOLD_MARGIN_<module> hold slack that repair aims for (ps), default 20
+# PNR_GRT_HOLD_MARGIN_<module> the same for the repair at the updated unit
+#                      clock after global routing, default PNR_HOLD_MARGIN
 # PNR_HALO_<module>    halo around each macro (x y, µm), default 2 2
 # PNR_ROWS_HALO_<module> room without rows around each macro (x y, µm),
 #                      default the platform's 2 2
@@ -109,6 +111,13 @@ PNR_PARAMS_psb_fq_small = CHANNELS 8 DIES 4 LANES 1 DECODERS 1 MAX_PAGES 768 ENT
 # clock of clock tree synthesis), detailed placement moved cells by 60,289 µm
 # in all and its incremental route ran for more than 30 minutes.
 PNR_GRT_REROUTE_psb_fq_small = 1
+# Its second run missed BC hold by 1.4 ps at its own routed tree, inside the
+# block, from u_place.job_r[268] to the write data of an in-flight table
+# register file, a path that repair had left at least 20 ps above zero on
+# global routing parasitics. A margin of 40 ps in clock tree synthesis too,
+# at the tree on placement parasitics, reached the buffer limit (RSZ-0060),
+# so only the repair after global routing aims higher.
+PNR_GRT_HOLD_MARGIN_psb_fq_small = 40
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304
@@ -126,6 +135,10 @@ PNR_LATENCY_psb_rdma = 157 348 252
 # The first layout of psb_resume, timed against 60 and 123 ps, routed with
 # its tree at 126.5 to 186.6 ps at BC and 203.5 to 298.5 ps at WC.
 PNR_LATENCY_psb_resume = 126 299 187
+# Its tree on placement parasitics (253.6 to 349.3 ps at BC) is far later
+# than its routed trees, and the flow's repair in global routing would aim
+# at those figures, so the block repairs there at the updated figures only.
+PNR_GRT_REROUTE_psb_resume = 1
 
 # The first layout of psb_ckpt, timed against 60 and 123 ps, routed with its
 # tree at 133.0 to 243.0 ps at BC and 213.5 to 375.1 ps at WC.

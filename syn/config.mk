@@ -87,6 +87,7 @@ endif
 # psb_bchdec_syn and psb_bchenc lost up to 16 ps of hold slack at their
 # outputs against it.
 export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),20)
+export PNR_GRT_HOLD_MARGIN = $(or $(PNR_GRT_HOLD_MARGIN_$(PNR_UNIT)),$(HOLD_SLACK_MARGIN))
 
 # slow and fast corners
 export CORNER        = WC

@@ -15,6 +15,8 @@ source [file join [file dirname [info script]] tree_latency.tcl]
 # than 30 minutes in psb_fq_small where a whole route takes one.
 if {[llength [get_clocks -quiet unit_clock]] > 0} {
   unit_clock_to_tree grt_post
+  # the last repair before detailed routing (PNR_GRT_HOLD_MARGIN_<module>)
+  set ::env(HOLD_SLACK_MARGIN) $::env(PNR_GRT_HOLD_MARGIN)
 
   if {$::env(SKIP_INCREMENTAL_REPAIR)} {
     repair_design_helper
