@@ -647,7 +647,7 @@ early edge then had to be held for more than 350 ps. Clock tree synthesis on
 the placement of the second run, before repair, gives 238.6 to 436.2 ps at
 BC and 354.4 to 501.6 ps at WC, with the macro clock pins at the late end,
 and ``syn/blocks.mk`` now times the block at those figures (239, 502 and
-436 ps). After these two runs the block is listed among the known issues.
+436 ps). After these two runs the block was listed among the known issues.
 
 The macros are now placed by hand (``syn/bchdec_macros.tcl``) on a die of
 298 by 232 µm, where the macro placer had used 307 by 307 µm. The Chien and
@@ -658,15 +658,28 @@ macro clock pins one at a time within 20 µm (``PNR_CTS_ARGS_psb_bchdec``).
 With nine macro clock pins the tool built its macro tree in one level
 either way, so that option changed nothing here.
 
-This arrangement has so far run only as a trial, on abstracts that the three
-macro blocks wrote after their clock tree synthesis (the flow's
-``ABSTRACT_SOURCE`` set to ``4_cts``) rather than after routing, because
-their routed runs take about four hours in all. Their LEF views match what
-routed runs give, because the pins are placed before clock tree synthesis,
-but their timing models come from placement parasitics, and the Chien
-block's own tree is 220 to 315 ps deep at BC in them, against 143 to 181 ps
-routed. The results below are therefore not a layout of the block, and its
-row stays "not routed".
+This arrangement ran first as a trial, on abstracts that the three macro
+blocks wrote after their clock tree synthesis (the flow's
+``ABSTRACT_SOURCE`` set to ``4_cts``) rather than after routing. Their LEF
+views match what routed runs give, because the pins are placed before clock
+tree synthesis, but their timing models come from placement parasitics, and
+the Chien block's own tree is 220 to 315 ps deep at BC in them, against 143
+to 181 ps routed. The trial is therefore not a layout of the block.
+
+The three macro blocks were then routed in one work folder from those clock
+tree syntheses (``psb_bchdec_syn``, ``psb_bchdec_chien`` and
+``psb_bchdec_bm`` above, all passing), and ``make pnr UNIT=psb_bchdec`` in
+that folder laid out the block on their routed abstracts, with the same
+floorplan. That run gives the figures of the table: the block passes.
+Clock tree synthesis built 233.9 to 256.3 ps at BC and 364.8 to 421.4 ps at
+WC on placement parasitics, found 78 endpoints short of hold and took 127
+buffers, and global routing gave 212.8 to 238.2 ps and 330.0 to 382.9 ps
+with no endpoint short of hold. The detailed router went from 1,258
+violations after its first pass to none in 14 minutes. Every slack is
+positive, the worst being +3.0 ps of BC hold against the figures of global
+routing and +36.6 ps at its own routed tree (177.2 to 200.0 ps at BC, 270.1
+to 338.2 ps at WC), on 63,825 µm² of core (58% with the macros), in 20
+minutes at a peak of 11.2 GB beside another layout.
 
 .. list-table::
    :header-rows: 1

@@ -147,8 +147,8 @@ of the block's own routed tree at each corner. That is the "Own latency"
 column. The WC and BC columns are the slacks against the unit clock of the
 run, which repair aimed at, and do not decide. The flow moves the unit
 clock to the tree it has built, after clock tree synthesis and again after
-global routing, and only the `psb_bchdec_syn` and `psb_fq_done` rows come
-from runs with those updates. The decoder and the flash
+global routing, and the rows of the four decoder blocks and `psb_fq_done`
+come from runs with those updates. The decoder and the flash
 queue are laid out as their large submodules and then as the rest of the
 unit with those as macros. The method, the port constraints and the history
 of each block are in `doc/layout.rst`. Slacks are in picoseconds.
@@ -159,7 +159,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | `psb_bchenc` | M = 14, T = 16 | 9,431 | 9,072 | 0 | 3,411 | 45% | +866.2 | +32.2 | +1,357.4 | +5.6 | +35.9 | 0 | 0 | pass |
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,534 | 33,302 | 0 | 20,101 | 27% | +809.3 | +74.9 | +1,201.3 | +38.9 | +38.9 | 0 | 0 | pass |
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,333 | 26,665 | 0 | 11,670 | 30% | +1,145.5 | +50.0 | +1,388.5 | +23.2 | +49.8 | 0 | 0 | pass |
-| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic |  | 3, and the three blocks above | | | | | | | | | | not routed, stopped in the detailed router and then in clock tree synthesis |
+| `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic | 2,048 | 3, and the three blocks above | 63,825 | 58% | +330.6 | +46.0 | +468.4 | +3.0 | +36.6 | 0 | 0 | pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
@@ -179,7 +179,6 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in six runs. With the macros placed by hand on 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros, and 1,075 outputs missed setup from `i_rst_n`, an RTL fault since fixed and not yet laid out (`doc/layout.rst`) |
-| Layout of `psb_bchdec` | not routed in two runs. With the macros placed by hand, a trial on the macro blocks' abstracts from before routing routed clean and met every slack (+29.6 ps at its own tree), but the macro blocks have not been laid out again to give the parent routed abstracts (`doc/layout.rst`) |
 | Layout of `psb_fq_small` | its first run met setup and hold after clock tree synthesis and was stopped for time in global routing, so no routed figures exist yet (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree (`doc/layout.rst`) |
