@@ -435,6 +435,18 @@ by 21.1 ps. The endpoint was not looked up. The outputs are captured at
 242.8 ps there against 187 ps in the run, which is the kind of miss the
 updates in clock tree synthesis and global routing are for.
 
+The third run on the current RTL has the unit clock moved to the built tree,
+and global routing repairs only at the updated figures
+(``PNR_GRT_REROUTE_psb_resume``). Clock tree synthesis built 253.6 to
+349.3 ps at BC and 363.1 to 477.5 ps at WC on placement parasitics, found
+652 endpoints short of hold and took 1,995 buffers, and global routing gave
+197.8 to 332.9 ps and 303.9 to 438.1 ps, found 393 endpoints short of hold
+and took 1,372 more, with no setup violation and no routing overflow. The
+run was stopped there, before detailed routing (about 16 GB for this block),
+so it has no routed figures and the table keeps the second run. Its spread
+at BC after global routing, 135 ps, is wider than that of either routed tree
+before (60 and 87 ps).
+
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
 

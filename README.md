@@ -181,7 +181,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in six runs. With the macros placed by hand on 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros, and 1,075 outputs missed setup from `i_rst_n`, an RTL fault since fixed and not yet laid out (`doc/layout.rst`) |
 | Layout of `psb_fq_small` | its first run met setup and hold after clock tree synthesis and was stopped for time in global routing, so no routed figures exist yet (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree (`doc/layout.rst`) |
+| Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree, and a run with the unit clock moved to the built tree was stopped after global routing (`doc/layout.rst`) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, so pass 2 over such a dump runs at about the speed of one decoder (`doc/results.rst`, case 37 of `doc/design_review.rst`) |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`) |
