@@ -965,6 +965,18 @@ clock tree synthesis and aims 40 ps above zero only in the repair at the
 updated unit clock after global routing (``PNR_GRT_HOLD_MARGIN_psb_fq_small``),
 the last one before detailed routing.
 
+The fourth run gives the figures of the table: the block passes. From the
+same clock tree synthesis as the second run, repair after global routing
+found 1,098 endpoints short of the 40 ps margin and took 1,116 hold buffers,
+with no setup violation and no routing overflow. The detailed router went
+from 12,899 violations after its first pass to none in 29 minutes on seven
+threads. At its own routed tree (152.5 to 198.7 ps at BC, 247.8 to
+331.2 ps at WC) every slack is positive, the worst being +14.1 ps of BC
+hold on the same kind of path, from ``u_place.job_r[275]`` to the write data
+of an in-flight table register file. Against the figures of global routing,
+BC hold misses by 23.6 ps at an output, which does not decide. The run took
+59 minutes in all at a peak of 17.1 GB.
+
 psb_regs
 ~~~~~~~~
 
