@@ -965,8 +965,9 @@ clock tree synthesis and aims 40 ps above zero only in the repair at the
 updated unit clock after global routing (``PNR_GRT_HOLD_MARGIN_psb_fq_small``),
 the last one before detailed routing.
 
-The fourth run gives the figures of the table: the block passes. From the
-same clock tree synthesis as the second run, repair after global routing
+The fourth run gives the figures of the table: the block passes. Its clock
+tree synthesis came out as that of the second run (the same figures and
+8,219 hold buffers), and repair after global routing
 found 1,098 endpoints short of the 40 ps margin and took 1,116 hold buffers,
 with no setup violation and no routing overflow. The detailed router went
 from 12,899 violations after its first pass to none in 29 minutes on seven
