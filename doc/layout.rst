@@ -442,10 +442,13 @@ and global routing repairs only at the updated figures
 652 endpoints short of hold and took 1,995 buffers, and global routing gave
 197.8 to 332.9 ps and 303.9 to 438.1 ps, found 393 endpoints short of hold
 and took 1,372 more, with no setup violation and no routing overflow. The
-run was stopped there, before detailed routing (about 16 GB for this block),
-so it has no routed figures and the table keeps the second run. Its spread
-at BC after global routing, 135 ps, is wider than that of either routed tree
-before (60 and 87 ps).
+detailed router went from 9,377 violations after its first pass to none in
+21 minutes on eight threads. This run gives the figures of the table: the
+block passes. At its own routed tree (155.6 to 243.0 ps at BC, 247.9 to
+338.1 ps at WC) every slack is positive, the worst being +35.5 ps of BC
+hold. Against the figures of global routing, whose spread at BC (135 ps)
+was wider than that of the routed tree (87 ps), BC hold misses by 45.6 ps,
+which does not decide. The run took 40 minutes in all at a peak of 17.0 GB.
 
 psb_bchdec_syn
 ~~~~~~~~~~~~~~

@@ -147,8 +147,8 @@ of the block's own routed tree at each corner. That is the "Own latency"
 column. The WC and BC columns are the slacks against the unit clock of the
 run, which repair aimed at, and do not decide. The flow moves the unit
 clock to the tree it has built, after clock tree synthesis and again after
-global routing, and the rows of the four decoder blocks, `psb_fq_done` and
-`psb_fq_small` come from runs with those updates. The decoder and the flash
+global routing, and the rows of the four decoder blocks, `psb_fq_done`,
+`psb_fq_small` and `psb_resume` come from runs with those updates. The decoder and the flash
 queue are laid out as their large submodules and then as the rest of the
 unit with those as macros. The method, the port constraints and the history
 of each block are in `doc/layout.rst`. Slacks are in picoseconds.
@@ -164,7 +164,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 42,906 | 12 | 21,273 | 45% | +356.6 | +83.8 | +532.3 | -23.6 | +14.1 | 0 | 0 | pass |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,869 | 35,653 | 15 | 29,963 | 41% | +102.5 | +82.1 | +466.3 | +34.7 | -21.1 | 0 | 0 | fails BC hold at its own routed tree |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,869 | 35,653 | 15 | 29,963 | 42% | +203.8 | +67.5 | +459.1 | -45.6 | +35.5 | 0 | 0 | pass |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | pass |
@@ -180,7 +180,6 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in six runs. With the macros placed by hand on 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros, and 1,075 outputs missed setup from `i_rst_n`, an RTL fault since fixed and not yet laid out. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layout of `psb_resume` | on the current RTL it routes clean but misses BC hold by 21.1 ps at its own routed tree, and a run with the unit clock moved to the built tree was stopped after global routing (`doc/layout.rst`) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, so pass 2 over such a dump runs at about the speed of one decoder (`doc/results.rst`, case 37 of `doc/design_review.rst`) |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`) |
