@@ -1,7 +1,7 @@
-# Find the one macro whose instance name, without its escapes, matches a
-# regular expression, read its size, and place it at x y (µm) from the lower
-# left corner of the core
+# Macros named by a regular expression that matches the instance name,
+# without its escapes, of exactly one macro
 
+# the instance
 proc macro_find {pattern} {
   set found {}
   foreach inst [[ord::get_db_block] getInsts] {
@@ -24,6 +24,7 @@ proc macro_size {pattern} {
     [expr {double([$master getHeight]) / $dbu}]]
 }
 
+# place it at x y (µm) from the lower left corner of the core
 proc macro_at {pattern x y orient} {
   set block [ord::get_db_block]
   set core [$block getCoreArea]
