@@ -3,6 +3,7 @@ BUILD     ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+VERIBLE   ?= verible-verilog-format
 PYTHON    ?= python3
 BUILDS    := small large
 RTL       ?= rtl
@@ -15,8 +16,8 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 MODELS     :=
 
-# Tests that still fail on main and are listed in the README's known issues.
-# They run in `make test` and report, but do not fail it.
+# Tests that fail and are listed in the README's known issues. They run in
+# `make test` and report, but do not fail it.
 KNOWN_FAIL ?= top-large_first_tie
 
 .PHONY: all lint elab test model unit-tests top-tests known-issues clean
@@ -27,14 +28,19 @@ all: lint elab test
 -include $(wildcard formal/*.mk)
 -include $(wildcard syn/*.mk)
 
-# lint: Verilator -Wall and slang on each shipped build
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# lint: Verilator -Wall and slang on each shipped build, Verible formatting
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-format
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint_waivers.vlt -F $(RTL)/psb_$*.f --top-module psb_top_$*
 
 lint-slang-%:
 	$(SLANG) --quiet --max-constexpr-steps 10000000 -F $(RTL)/psb_$*.f --top psb_top_$*
+
+lint-format:
+	@for file in $(RTL)/*.sv; do \
+	  $(VERIBLE) --verify $$file > /dev/null || { echo "lint-format: $$file differs from Verible's format"; exit 1; }; \
+	done; echo "lint-format: PASS"
 
 # elab: Yosys reads the whole design and checks for latches, loops and drivers
 elab: $(addprefix elab-,$(BUILDS))

@@ -26,7 +26,7 @@ module psb_top_large
     input  logic                  i_axi_rvalid,
     output logic                  o_axi_rready,
     input  logic [  AXI_ID_W-1:0] i_axi_rid,
-    input  logic [255:0] i_axi_rdata,
+    input  logic [         255:0] i_axi_rdata,
     input  logic [           1:0] i_axi_rresp,
     input  logic                  i_axi_rlast,
 

@@ -28,7 +28,7 @@ SYNTH_SIM_MODELS = -F syn/fakeram.f -DPSB_FAKERAM
 
 synth-models: $(TOP_DV)
 	@mkdir -p $(SYNTH_SIM_BUILD)
-	verilator --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --x-assign unique --x-initial unique \
 		--timescale 1ns/1ps --top-module tb_psb_wcq -GENTRIES=8192 --Mdir $(SYNTH_SIM_BUILD)/wcq \
 		$(SYNTH_SIM_MODELS) $(RTL)/psb_pkg.sv $(RTL)/psb_ram_pkg.sv $(RTL)/psb_ram_hold.sv \
 		$(RTL)/psb_ram_sp.sv $(RTL)/psb_fifo.sv \

@@ -1,7 +1,7 @@
 # Power monitor unit test: the health test divider
 
 PWR_BUILD := $(BUILD)/pwr
-PWR_VERILATOR := verilator --binary --timing --assert -j 2 -Wno-fatal --x-assign unique \
+PWR_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --x-assign unique \
 	--x-initial unique --timescale 1ns/1ps --top-module tb_psb_pwrmon_div
 
 UNIT_TESTS += test-pwr-div

@@ -3,7 +3,7 @@
 WCQ_BUILD := $(BUILD)/wcq
 WCQ_RTL := $(RTL)/psb_pkg.sv $(RTL)/psb_ram_sp.sv $(RTL)/psb_ram_1r1w.sv $(RTL)/psb_fifo.sv \
 	$(sort $(wildcard $(RTL)/psb_wcq*.sv))
-WCQ_VERILATOR := verilator --binary --timing --assert -j 2 -Wno-fatal --x-assign unique \
+WCQ_VERILATOR := $(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal --x-assign unique \
 	--x-initial unique --timescale 1ns/1ps --top-module tb_psb_wcq
 WCQ_SIZES := 64 2048
 
