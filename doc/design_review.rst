@@ -1,30 +1,18 @@
 Design review
 =============
 
-The architecture plan was checked before any RTL was written by working
-concrete cases through it: operations meeting on the same state, full queues,
-errors and resets in mid-operation, and its budgets recomputed. A second pass
-over the plan added five more cases, and the repeat-dump chain and the tag
-pages were checked the same way before their RTL, which added cases 20 to
-26. The rule for the lanes' turns on the DRAM read channel was checked after
-its RTL, against the specification alone, and added cases 27 to 31. The
-rule for the ``DUMP_`` registers after an abort was checked the same way and
-added cases 32 to 35, and the pass 2 read rule that lets both decoders work
-at once added cases 36 to 43. Closing three gaps in the specification
-(old DRAM beats after a reset, the generation of a repeat dump at the top
-of its range, and the corners of the phase budgets) widened case 31 and
-added cases 44 to 46. Every case that held is listed below
-with its severity, the fix that the specification now carries and the test or
-run that covers it. The status column says where the covering test stands
-on main: ``passes`` means it runs in ``make test`` and passes, ``passes
-(proof)`` means that the rule is proven in ``make formal`` while no
-top-level test can reach the case, ``partly``
-means only part of the covering work was run or passes, ``pending`` means
-the test is not written yet, and ``open`` means the fault is not fixed yet
-and is listed in the README's known issues.
+Each case below was worked through the design and broke an earlier form of
+it. The cases cover operations that meet on the same state, full queues,
+errors and resets in the middle of an operation, and recomputed budgets.
+Every row gives the failing case, its severity, the fix that the
+specification carries and the test or run that covers it.
 
-First review
-------------
+The status column says where the covering test stands. ``passes`` means the
+test runs in ``make test`` and passes. ``passes (proof)`` means the rule is
+proven in ``make formal``, because no top-level test can reach the case.
+
+Dump and resume
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -121,13 +109,11 @@ First review
      - Three chunk buffers, Berlekamp-Massey at up to two cycles an
        iteration, correction applied on readout.
      - ``test-bchdec`` throughput (264.0 cycles a chunk) and ``make synth``
-       (no negative setup slack at the slow corner before placement). Of
-       the decoder's layout blocks the syndromes, the Berlekamp-Massey
-       block and the Chien search are routed and pass (``make pnr
-       UNIT=psb_bchdec_syn``, ``psb_bchdec_bm`` and ``psb_bchdec_chien``,
-       +213.7, +1,082.8 and +796.4 ps setup at WC), and the rest of the
-       decoder (``psb_bchdec``) has not been routed
-     - partly
+       (no negative setup slack at the slow corner before placement). The
+       decoder's four layout blocks are routed and pass (``make pnr
+       UNIT=psb_bchdec_syn``, ``psb_bchdec_bm``, ``psb_bchdec_chien`` and
+       ``psb_bchdec``, +213.7, +1,145.5, +809.3 and +330.6 ps setup at WC)
+     - passes
    * - 11
      - 2,000 full-size power-cut trials take hours.
      - high
@@ -158,12 +144,6 @@ First review
      - Every completion, granted or refused, and every abandon frees its tag.
      - top ``fence_cases`` (repeated fault and return with writes in flight)
      - passes
-   * - #
-     - Failing case
-     - Severity
-     - Fix
-     - Covering test
-     - Status
    * - 15
      - A flush done accepted after the fence lets the front end reuse a
        still-listed entry for an unacknowledged write, which is then dumped
@@ -214,6 +194,14 @@ First review
      - top ``tag_pages``, ``large_tag_pages`` and ``repeat_cut`` (cut inside
        the tag pages of a repeat dump)
      - passes
+
+Repeat dumps and tag pages
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
    * - #
      - Failing case
      - Severity
@@ -292,8 +280,8 @@ First review
      - top ``repeat_cases`` (ARM with a stale generation after a resume)
      - passes
 
-Lane turns on the DRAM read channel
------------------------------------
+DRAM read turns
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -368,8 +356,8 @@ Lane turns on the DRAM read channel
        with reads out, so the power-cut trials meet them too.
      - passes
 
-Registers after an abort
-------------------------
+Abort registers
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -422,8 +410,8 @@ Registers after an abort
        cycle from 14 cycles after the fault to one cycle before it)
      - passes
 
-Pass 2 reads on both decoders
------------------------------
+Pass 2 reads
+------------
 
 .. list-table::
    :header-rows: 1

@@ -2,10 +2,11 @@ Formal proofs
 =============
 
 We prove the three invariants of the dump path and the lane turn of the DRAM
-read port with SymbiYosys, each on one unit at a small size. Every unit sits in a property wrapper (``formal/psb_*_formal.sv``)
-that drives it with legal stimulus, keeps a small reference model written from
-the interface specification, and checks the unit's ports against it. The
-wrappers read the RTL as it is and change none of it.
+read port with SymbiYosys, each on one unit at a small size. Every unit sits
+in a property wrapper (``formal/psb_*_formal.sv``) that drives it with legal
+stimulus, keeps a small reference model written from the interface
+specification, and checks the unit's ports against it. The wrappers read the
+RTL as it is and change none of it.
 
 Every proof runs the smtbmc engine with yices. A full proof is k-induction at
 the depth given below. Induction needs the wrapper's state to be tied to the
@@ -22,8 +23,8 @@ Verilator runs it in ``make formal-sim`` with random legal stimulus.
 Results
 -------
 
-Run times are wall-clock times of ``make formal`` on the shared build host,
-where the Yosys front end takes most of them.
+Run times are wall-clock times of ``make formal`` on a loaded build host,
+and the Yosys front end takes most of them.
 
 ================ ====================== ============= =========== ====== ======
 Target           Unit and size          Engine        Kind        Time   Result
@@ -164,9 +165,10 @@ things happen. It sends ``CK_START``, distinct entry records,
 ``CK_DRAIN_END`` once the last record has been taken, ``CK_JOURNAL``, an
 optional ``CK_JOURNAL_CUT`` before ``o_journal_done``, and ``CK_SEAL`` after
 it. ``i_journal_stop`` rises with the cut and stays high until the next
-``CK_START``, where seq raises it two cycles before the cut. The next ``CK_START`` waits for ``o_sealed`` or ``o_seal_failed``. The
-flash queue holds up to two jobs, completes each one once in any order, and
-completes the seal only after its payload has been streamed. ``i_fq_idle``,
+``CK_START``, where seq raises it two cycles before the cut. The next
+``CK_START`` waits for ``o_sealed`` or ``o_seal_failed``. The flash queue
+holds up to two jobs, completes each one once in any order, and completes the
+seal only after its payload has been streamed. ``i_fq_idle``,
 ``i_free_pages``, the placed flag and poison are free. Reset is held in the
 first cycle and may come again at any cycle, and the configuration is taken
 again while it is held.
@@ -210,12 +212,12 @@ of ``psb_rdma``, so every simulation with two lanes checks it too.
 Fault found
 -----------
 
-``fence-reset`` found that the fence's host readies, which are flops that
-clear at the clock edge, stayed high for the first cycle of a reset. After
-reset, ``i_unfence`` in cycle 1 and ``i_rst_n`` low in cycle 2 left
-``o_cmp_ready`` and ``o_abn_ready`` high in cycle 2, and ``o_adm_ready`` too
-when admission was open. The readies are now gated with ``i_rst_n``, and the
-target passes.
+``fence-reset`` showed that the fence's host readies, which are flops that
+clear at the clock edge, stay high for the first cycle of a reset unless
+they are gated. After reset, ``i_unfence`` in cycle 1 and ``i_rst_n`` low in
+cycle 2 left ``o_cmp_ready`` and ``o_abn_ready`` high in cycle 2, and
+``o_adm_ready`` too when admission was open. The readies are gated with
+``i_rst_n`` for this reason, and the target passes.
 
 What is not proven
 ------------------

@@ -1,18 +1,16 @@
 Layout
 ======
 
-We lay out the large build on ASAP7 with the stock OpenROAD flow, one block
-at a time. A block is a unit of the subsystem or a large submodule of one.
-Its ports face other units rather than the pins of the chip, so most of the
-method is about how those ports are timed. A block
-passes when every net is routed, the detailed router leaves no DRC violation,
-and no setup or hold slack is negative at the slow (WC) or the fast (BC)
-corner at 320 MHz, with the unit clock at the insertion delays of the block's
-own routed tree at each corner (see `The unit clock`_). The results are the
-layout table in ``README.md``.
+We lay out the large build on ASAP7 with the stock OpenROAD flow, one block at
+a time. A block is a unit of the subsystem or a large submodule of one. Its
+ports face other units rather than the pins of the chip, so most of the method
+is about how those ports are timed. A block passes when every net is routed,
+the detailed router leaves no DRC violation, and no setup or hold slack is
+negative at the slow (WC) or the fast (BC) corner at 320 MHz, with the unit
+clock at the insertion delays of the block's own routed tree at each corner
+(see `The unit clock`_). The results are the layout table in ``README.md``.
 
-Running a layout
-----------------
+Running a layout ----------------
 
 ``make pnr`` takes every block of ``syn/blocks.mk`` through the flow, in the
 order listed there, up to the routed design and its abstract, and then checks
@@ -21,13 +19,12 @@ all of them. A block that does not finish does not stop the ones after it.
 the check alone on what the work folder holds. The flow works in
 ``$(BUILD)/pnr`` on ``PNR_CORES`` cores (4 unless set).
 
-Every block reads ``syn/config.mk`` and ``syn/constraint.sdc``, the same
-files as ``make synth``. The block is synthesized alone and flat at its
-large-build parameters (the flow's ``VERILOG_TOP_PARAMS``), with
-``PSB_FAKERAM`` defined, so the RAM wrappers keep the fakeram and
-fakeregfile macros of ``make synth``. The row of a block in ``syn/blocks.mk``
-can change the following settings, each named with the module as suffix
-(``PNR_UTIL_psb_fq_die``).
+Every block reads ``syn/config.mk`` and ``syn/constraint.sdc``, the same files
+as ``make synth``. The block is synthesized alone and flat at its large-build
+parameters (the flow's ``VERILOG_TOP_PARAMS``), with ``PSB_FAKERAM`` defined,
+so the RAM wrappers keep the fakeram and fakeregfile macros of ``make synth``.
+The row of a block in ``syn/blocks.mk`` can change the following settings,
+each named with the module as suffix (``PNR_UTIL_psb_fq_die``).
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +36,7 @@ can change the following settings, each named with the module as suffix
      - parameters at the large build, as a Tcl list of names and values
      - none, where the defaults of the module are the large build's
    * - ``PNR_UTIL_<module>``
-     - core utilization (%)
+     - starting core utilization (%), from which the core area is sized
      - 40, and 30 for a block placed in another as a macro
    * - ``PNR_DENSITY_<module>``
      - global placement density
@@ -84,18 +81,19 @@ can change the following settings, each named with the module as suffix
 Partition
 ---------
 
-One layout run holds about 60,000 ASAP7 cells in 24 GB of memory. A unit
-past about 50,000 cells is therefore laid out as its large submodules first
-and then as the rest of the unit, which takes those submodules as macros.
-Each macro comes from the abstract that its own run wrote into the work
-folder (LEF, GDS and a timing library for each corner). Synthesis of the
-parent blackboxes the macro blocks by name (the flow's ``SYNTH_BLACKBOXES``)
-and only timing reads their libraries, because the instances in the RTL pass
-parameters that a library cell does not have. ``syn/macro_params.tcl`` then
-drops those parameters from the instances, since the netlist reader of the
-layout tools does not take them and the macros are built at the same values. Every block keeps its
-large-build sizes. The two decoders are identical, and so are the two encoder
-lanes, so one of each is laid out.
+A block past 40,000 cells may be laid out at reduced sizes or unit by unit.
+The decoder and the flash queue are well past that, so each is laid out as its
+large submodules first and then as the rest of the unit, which takes those
+submodules as macros. Each macro comes from the abstract that its own run
+wrote into the work folder (LEF, GDS and a timing library for each corner).
+Synthesis of the parent blackboxes the macro blocks by name (the flow's
+``SYNTH_BLACKBOXES``) and only timing reads their libraries, because the
+instances in the RTL pass parameters that a library cell does not have.
+``syn/macro_params.tcl`` then drops those parameters from the instances, since
+the netlist reader of the layout tools does not take them and the macros are
+built at the same values. Every block keeps its large-build sizes. The two
+decoders are identical, and so are the two encoder lanes, so one of each is
+laid out.
 
 The decoder is laid out as four blocks: the syndromes (``psb_bchdec_syn``),
 the Berlekamp-Massey block (``psb_bchdec_bm``), the Chien search with its 32
@@ -109,16 +107,16 @@ encoder lane (``psb_bchenc``) contains its parity network (``psb_bch_enc``,
 4,288 cells) and the CRC. The other units are laid out whole, and
 ``syn/blocks.mk`` lists each block after the blocks it contains.
 
-A block that is placed in another as a macro is built for that. It takes
-the platform's grid for a block (``BLOCK_grid_strategy.tcl``, a ring on M4
-and M5 and supply pins on M5), and its signals route on M2 to M5 only, so
-its abstract leaves M6 and above free. Its utilization is 30% rather than
+A block that is placed in another as a macro is built for that. It takes the
+platform's grid for a block (``BLOCK_grid_strategy.tcl``, a ring on M4 and M5
+and supply pins on M5), and its signals route on M2 to M5 only, so its
+abstract leaves M6 and above free. It starts at 30% utilization rather than
 40%, because it has two routing layers fewer. The parent takes the grid of
-``syn/pdn_blocks.tcl``: straps on M5 and M6, M6 straps dropping onto the
-M5 pins of the macro blocks, and M5 straps onto the M4 supply pins of the
-fakeram macros. A block cannot be both, because a macro block has no
-layers left above its own grid for the straps of blocks inside it. So
-``psb_fq_place`` is not a block of its own.
+``syn/pdn_blocks.tcl``: straps on M5 and M6, M6 straps dropping onto the M5
+pins of the macro blocks, and M5 straps onto the M4 supply pins of the fakeram
+macros. A block cannot be both, because a macro block has no layers left above
+its own grid for the straps of blocks inside it. So ``psb_fq_place`` is not a
+block of its own.
 
 Constraints of a unit block
 ---------------------------
@@ -218,10 +216,10 @@ timed at its own tree, in three places.
   block passes (see `Report and check`_). The slacks against the figures of
   the run are what repair aimed at. They stay in the table but do not decide.
 
-These updates came after most of the runs in the table. The block
+Some rows of the table come from runs without these updates, and the block
 histories below say which runs had them. ``psb_fq_die`` runs without them,
-because repair toward its built tree asks for more hold buffers on its
-outputs than the flow allows (see its history).
+because repair toward its built tree asks for more hold buffers on its outputs
+than the flow allows (see its history).
 
 The outputs are captured on a copy of the unit clock, ``unit_capture_clock``,
 with the same early latency. Its late latency is a third figure in
@@ -288,14 +286,14 @@ cycle and at least 30 ps. The SoC's reset synchronizer is a flop behind the
 same balanced tree, so the reset launches one tree late and then crosses the
 SoC's reset tree.
 
-The reset used to be timed against the ideal edge of ``core_clock``, and
-that is what made ``psb_regs`` miss BC hold by 4.3 ps from ``i_rst_n`` to
-``o_cmd_valid`` at its own latency. A path from the reset through one gate to
-an output then had to hold until the late figure plus 30 ps, from an input
-that could change 30 ps after the ideal edge. On the unit clock it loses only
-the spread between the figures, like any other path from an input to an
-output. At the fast corner of the routed ``psb_regs`` (116 to 145 ps), that
-path needs at least 29 ps of delay where it needed 145 ps.
+Timed against the ideal edge of ``core_clock``, as in the first two runs of
+``psb_regs``, the reset made that block miss BC hold by 4.3 ps from
+``i_rst_n`` to ``o_cmd_valid`` at its own latency. A path from the reset
+through one gate to an output then had to hold until the late figure plus
+30 ps, from an input that could change 30 ps after the ideal edge. On the unit
+clock it loses only the spread between the figures, like any other path from
+an input to an output. At the fast corner of the routed ``psb_regs`` (116 to
+145 ps), that path needs at least 29 ps of delay where it needed 145 ps.
 
 Hold margin
 -----------
@@ -316,14 +314,14 @@ Report and check
 ----------------
 
 After the final report of the flow, ``syn/pnr_report.tcl`` writes
-``6_pnr_signoff.rpt`` among the reports of the block. It holds the worst
-setup and hold slack at each corner, the count of unrouted signal nets (nets
-of two or more pins with no wire), the core area and the macro count. It then
-times each corner once more with the unit clock at the insertion delay range
-of the block's tree at that corner, which is what a balanced tree at the top
-gives, and writes those four slacks as well. The worst of them is the "Own
-latency" column of the table, and it is the slack that decides. The re-timing moves both unit clocks, so
-with the current SDC it moves the reset and the outputs too.
+``6_pnr_signoff.rpt`` among the reports of the block. It holds the worst setup
+and hold slack at each corner, the count of unrouted signal nets (nets of two
+or more pins with no wire), the core area and the macro count. It then times
+each corner once more with the unit clock at the insertion delay range of the
+block's tree at that corner, which is what a balanced tree at the top gives,
+and writes those four slacks as well. The worst of them is the "Own latency"
+column of the table, and it is the slack that decides. The re-timing moves
+both unit clocks, so it moves the reset and the outputs too.
 
 ``syn/pnr_check.py`` reads that report, the cell count of the block's
 synthesis, the utilization from the final report, the last violation count of
@@ -346,10 +344,12 @@ A block fails on any of these:
 Figures in the table
 --------------------
 
-Slacks are in picoseconds, from the ``make pnr UNIT=<block>`` run of the
-block and its check, with clocks propagated and parasitics from the routed
-design. A block without figures has not finished a run. The layout cell
-count comes from the block's flat synthesis in ``make pnr``.
+Slacks are in picoseconds, from the ``make pnr UNIT=<block>`` run of the block
+and its check, with clocks propagated and parasitics from the routed design. A
+block without figures has not finished a run. The layout cell count comes from
+the block's flat synthesis in ``make pnr``. The utilization is the one that
+the final report gives, after repair has added its buffers, rather than the
+starting utilization that a block is sized from (``PNR_UTIL_<module>``).
 
 The ``make synth`` cell and macro counts (macros included in the cells) come
 from the ``make synth`` run of ``doc/gate_level.rst`` (398,639 cells and 119
@@ -364,19 +364,17 @@ cells) and ``psb_ckpt`` only its submodules. The logic of the top level
 (3,987 cells in that run, with those two) and the assembled top are not laid
 out.
 
-Every block of the table with figures was laid out with the current SDC,
-and the blocks placed in ``psb_bchdec`` and ``psb_fq`` were laid out as
-macro blocks. The "Own latency" figure is
-the re-timing at the block's own tree that ``syn/pnr_report.tcl`` does after
-the run.
+Every block of the table with figures was laid out with the current SDC, and
+the blocks placed in ``psb_bchdec`` and ``psb_fq`` were laid out as macro
+blocks. The "Own latency" figure is the re-timing at the block's own tree that
+``syn/pnr_report.tcl`` does after the run.
 
 Block by block
 --------------
 
-``psb_fence``, ``psb_pwrmon`` and ``psb_seq`` pass, and the table holds all
-that was recorded about them. ``psb_bchenc``, ``psb_seq``, ``psb_pwrmon``
-and ``psb_fence`` pass again with the current SDC, with the figures of the
-table.
+``psb_fence``, ``psb_pwrmon``, ``psb_seq`` and ``psb_bchenc`` pass with the
+current SDC and give the figures of the table. For the first three the table
+holds all that was recorded.
 
 psb_ckpt
 ~~~~~~~~
@@ -391,43 +389,42 @@ at a peak of 18.1 GB. Against the default figures every slack is positive
 hold).
 
 Its tree came out deep, at 133.0 to 243.0 ps at BC and 213.5 to 375.1 ps at
-WC, and re-timed at those figures the block misses WC setup by 93.9 ps and
-BC hold by 20.9 ps. The setup path runs from ``i_drain`` to
-``o_persisted[13]`` with no flop between, so it loses the whole spread of
-the tree at WC on top of both 40% budgets, and a second run at the block's
-own figures cannot repair it. It needs a register on that output or on the
-input in the RTL first.
+WC, and re-timed at those figures the block misses WC setup by 93.9 ps and BC
+hold by 20.9 ps. The setup path runs from ``i_drain`` to ``o_persisted[13]``
+with no flop between, so it loses the whole spread of the tree at WC on top of
+both 40% budgets, and a second run at the block's own figures cannot repair
+it. It takes a register on that output or on the input in the RTL.
 
-The ``DUMP_`` outputs now switch from the kept results to the live ones on
-the registered flag alone, one cycle into DRAIN, so ``i_drain`` no longer
-reaches any output. The interface allows that cycle, because those
-registers may change anywhere in DRAIN, JOURNAL or SEAL. The second layout,
-on that RTL and at the block's own figures (133, 376 and 243 ps in
-``syn/blocks.mk``), routed with no violation left (40,764 cells, 31,573 µm²
-of core at 42%, 94 minutes at a peak of 17.7 GB beside a simulation). Setup
-passes at both corners (+64.3 ps at WC, +237.5 ps at BC) and so does WC hold
-(+82.8 ps), but BC hold misses by 9.0 ps. The routed tree came out at 154.1
-to 229.4 ps at BC and 240.7 to 369.1 ps at WC, shallower at its late end
-than the figures of the first run, and at that tree every slack is positive
-(+4.6 ps of BC hold), so the block passes. That run was made before the unit
-clock was updated in clock tree synthesis.
+In the RTL of the second layout the ``DUMP_`` outputs switch from the kept
+results to the live ones on the registered flag alone, one cycle into DRAIN,
+so ``i_drain`` reaches no output. The interface allows that cycle, because
+those registers may change anywhere in DRAIN, JOURNAL or SEAL. The second
+layout, on that RTL and at the block's own figures (133, 376 and 243 ps in
+``syn/blocks.mk``), routed with no violation left (40,764 cells, 31,573 µm² of
+core, 42% at the end of the run, 94 minutes at a peak of 17.7 GB beside a
+simulation). Setup passes at both corners (+64.3 ps at WC, +237.5 ps at BC)
+and so does WC hold (+82.8 ps), but BC hold misses by 9.0 ps. The routed tree
+came out at 154.1 to 229.4 ps at BC and 240.7 to 369.1 ps at WC, shallower at
+its late end than the figures of the first run, and at that tree every slack
+is positive (+4.6 ps of BC hold), so the block passes. That run kept the unit
+clock at its figures through repair, without the updates of `The unit clock`_.
 
 psb_resume
 ~~~~~~~~~~
 
-Resume passes in its first layout, timed at the default figures with the
-reset on the unit clock, at 42% with 15 RAM macros. Clock tree synthesis
-found 959 endpoints short of hold and took 3,970 buffers. The routed tree
-came out at 126.5 to 186.6 ps at BC and 203.5 to 298.5 ps at WC, and at
-those figures the worst slack is +7.4 ps of BC hold. The run took 52
-minutes at a peak of 15.5 GB. ``syn/blocks.mk`` now gives the block these
-figures for its next run.
+Resume passes in its first layout, timed at the default figures with the reset
+on the unit clock, with 15 RAM macros and 42% utilization at the end of the
+run. Clock tree synthesis found 959 endpoints short of hold and took 3,970
+buffers. The routed tree came out at 126.5 to 186.6 ps at BC and 203.5 to
+298.5 ps at WC, and at those figures the worst slack is +7.4 ps of BC hold.
+The run took 52 minutes at a peak of 15.5 GB. ``syn/blocks.mk`` gives these
+figures, as 126, 299 and 187 ps, in ``PNR_LATENCY_psb_resume``.
 
-That run was made on the RTL before the pass 2 change in
-``psb_resume_fetch`` (a channel held by decoder until its read's status),
-so the block was laid out again on the current RTL. The first of these runs,
-at 126, 299 and 187 ps and without the unit clock updates, routed with no
-violation left (35,653 cells, 29,963 µm² of core at 41%, 94 minutes at a
+That run was on the RTL before the pass 2 change in ``psb_resume_fetch`` (a
+channel held by decoder until its read's status). The second run, on the
+RTL with that change, at 126, 299 and 187 ps and without the unit clock
+updates, routed with no violation left (35,653 cells, 29,963 µm² of core,
+41% at the end of the run, 94 minutes at a
 peak of 16.0 GB beside other runs). Every slack against those figures is
 positive (+34.7 ps of BC hold), but its routed tree came out at 155.5 to
 242.8 ps at BC and 247.8 to 338.1 ps at WC, and at that tree BC hold misses
@@ -435,45 +432,44 @@ by 21.1 ps. The endpoint was not looked up. The outputs are captured at
 242.8 ps there against 187 ps in the run, which is the kind of miss the
 updates in clock tree synthesis and global routing are for.
 
-The third run on the current RTL has the unit clock moved to the built tree,
+The third run, on the same RTL, has the unit clock moved to the built tree,
 and global routing repairs only at the updated figures
-(``PNR_GRT_REROUTE_psb_resume``). Clock tree synthesis built 253.6 to
-349.3 ps at BC and 363.1 to 477.5 ps at WC on placement parasitics, found
-652 endpoints short of hold and took 1,995 buffers, and global routing gave
-197.8 to 332.9 ps and 303.9 to 438.1 ps, found 393 endpoints short of hold
-and took 1,372 more, with no setup violation and no routing overflow. The
-detailed router went from 9,377 violations after its first pass to none in
-21 minutes on eight threads. This run gives the figures of the table: the
-block passes. At its own routed tree (155.6 to 243.0 ps at BC, 247.9 to
-338.1 ps at WC) every slack is positive, the worst being +35.5 ps of BC
-hold. Against the figures of global routing, whose spread at BC (135 ps)
-was wider than that of the routed tree (87 ps), BC hold misses by 45.6 ps,
-which does not decide. The run took 40 minutes in all at a peak of 17.0 GB.
+(``PNR_GRT_REROUTE_psb_resume``). Clock tree synthesis built 253.6 to 349.3 ps
+at BC and 363.1 to 477.5 ps at WC on placement parasitics, found 652 endpoints
+short of hold and took 1,995 buffers, and global routing gave 197.8 to
+332.9 ps and 303.9 to 438.1 ps, found 393 endpoints short of hold and took
+1,372 more, with no setup violation and no routing overflow. The detailed
+router went from 9,377 violations after its first pass to none in 21 minutes
+on eight threads. This run gives the figures of the table: the block passes.
+At its own routed tree (155.6 to 243.0 ps at BC, 247.9 to 338.1 ps at WC)
+every slack is positive, the worst being +35.5 ps of BC hold. Against the
+figures of global routing, whose spread at BC (135 ps) was wider than that of
+the routed tree (87 ps), BC hold misses by 45.6 ps, which does not decide. The
+run took 40 minutes in all at a peak of 17.0 GB.
 
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
 
 Its routed tree gives the default figures of the unit clock, 60 ps at BC and
 123 ps at WC. Laid out again with the current SDC, it passes with +7.6 ps of
-BC hold, and its tree came out at 62.3 to 75.8 ps at BC and 110.1 to
-129.4 ps at WC (9 minutes, 2.9 GB). Hold repair takes 1,020 buffers in clock tree synthesis and 11
-after global routing, most of them on the syndrome outputs. Those come
-straight from flops and must hold until the late unit clock.
+BC hold, and its tree came out at 62.3 to 75.8 ps at BC and 110.1 to 129.4 ps
+at WC (9 minutes, 2.9 GB). Hold repair takes 1,020 buffers in clock tree
+synthesis and 11 after global routing, most of them on the syndrome outputs.
+Those come straight from flops and must hold until the late unit clock.
 
-As a macro block, at 30% and routing on M2 to M5, it passes with +1.9 ps of
-BC hold and +51.8 ps at its own tree (11 minutes, 3.1 GB).
+As a macro block, starting at 30% and routing on M2 to M5, it passes with
++1.9 ps of BC hold and +51.8 ps at its own tree (11 minutes, 3.1 GB).
 
-It was the first block laid out with the unit clock updated in clock tree
-synthesis and after global routing. The tree came out at 78.0 to 97.4 ps at
+Its run with the unit clock updated in clock tree synthesis and after global
+routing gives the figures of the table. The tree came out at 78.0 to 97.4 ps at
 BC and 127.9 to 150.5 ps at WC on placement parasitics and at 71.8 to
 85.3 ps and 122.0 to 140.4 ps on global routing parasitics. With the unit
 clock at those figures, repair took 66 hold buffers in clock tree synthesis,
 against 1,020 at the default figures, and 224 after global routing. The
 block passes with +14.6 ps of BC hold against the figures of global routing
 and +28.1 ps at its routed tree (60.3 to 71.8 ps at BC, 108.9 to 125.5 ps at
-WC), in 24 minutes on two cores at a peak of 2.8 GB. These are the figures
-of the table.
-Laid out again the same way in the work folder of the decoder's parent run,
+WC), in 24 minutes on two cores at a peak of 2.8 GB. Laid out again the same
+way in the work folder of the decoder's parent run,
 it gave the same slacks (8 minutes in all on four threads, 3.4 GB).
 
 psb_bchenc
@@ -490,20 +486,20 @@ at the slow corner.
 psb_bchdec_chien
 ~~~~~~~~~~~~~~~~
 
-The Chien search has a much deeper clock tree than the default figures. It
-was first laid out at 35% utilization and a placement density of 0.45,
-because at 43% and the platform's density of 0.60 the placer left about 10%
-of its routing tiles over capacity by its own estimate (3% at 35%). As a
-macro block it routes on two layers fewer and is laid out at 25% and 0.35.
-It is timed at 143 and 286 ps, with its outputs captured at 181 ps, and a
-hold margin of 40 ps, and with those settings it passes.
+The Chien search has a much deeper clock tree than the default figures. Its
+second and third layouts start at 35% utilization and a placement density of
+0.45, because at 43% and the platform's density of 0.60 the placer left about
+10% of its routing tiles over capacity by its own estimate (3% at 35%). As a
+macro block it routes on two layers fewer and starts at 25% and 0.35. It is
+timed at 143 and 286 ps, with its outputs captured at 181 ps, and a hold
+margin of 40 ps, and with those settings it passes.
 
 .. list-table::
    :header-rows: 1
 
    * - Layout
      - Readout
-     - Utilization
+     - Starting utilization
      - Density
      - Unit clock (ps)
      - Outcome
@@ -548,13 +544,13 @@ global routing (-13.0 ps at WC on ``o_res_mask[40]``) ran from
 ``i_res_index``. Re-timed on that global route with 141 and 265 ps, the same
 path missed WC setup by 74.0 ps and BC hold by 34.9 ps.
 
-That path has since been cut in the RTL. The readout used to pass its list
-index in the same cycle that it read the entry, so the 32-to-1 entry mux ran
-from ``i_res_index`` straight to ``o_res_beat`` and ``o_res_mask``. The
-readout now passes the index it will hold in the next cycle
-(``i_res_next_index``), and the block loads that entry, from the bank it will
-read after a pop, into a register that feeds both outputs. The ports of the
-decoder see the same values in the same cycles as before.
+In the RTL of the first layout the readout passed its list index in the same
+cycle that it read the entry, so the 32-to-1 entry mux ran from
+``i_res_index`` straight to ``o_res_beat`` and ``o_res_mask``. The RTL of the
+later layouts cuts that path. The readout passes the index it will hold in the
+next cycle (``i_res_next_index``), and the block loads that entry, from the
+bank it will read after a pop, into a register that feeds both outputs. The
+ports of the decoder see the same values in the same cycles as before.
 
 The second layout, on that RTL, was timed against 141 and 265 ps. Clock tree
 synthesis took 960 hold buffers and global routing 311 more, and after global
@@ -575,20 +571,19 @@ hold buffers in clock tree synthesis and 297 after global routing) left every
 endpoint at least 20.0 ps above zero on estimated parasitics, and the routed
 wires took more than that margin back on this output.
 
-Timed at the insertion delays of the routed tree (143 to 181 ps at BC and
-232 to 286 ps at WC), every slack of the third layout is positive, the worst
-being +30.9 ps of BC hold. Re-timed on the same routed design with the two
-figures that ``syn/blocks.mk`` now holds, 143 and 286 ps, every slack is
-positive, but BC hold at ``o_res_mask[30]`` is only +1.6 ps.
+Timed at the insertion delays of the routed tree (143 to 181 ps at BC and 232
+to 286 ps at WC), every slack of the third layout is positive, the worst being
++30.9 ps of BC hold. Re-timed on the same routed design at 143 and 286 ps, the
+two figures of ``PNR_LATENCY_psb_bchdec_chien``, every slack is positive, but
+BC hold at ``o_res_mask[30]`` is only +1.6 ps.
 
-The fourth layout is the block built as a macro, with the block grid,
-routing on M2 to M5 only, the current SDC and the 40 ps hold margin. With
-the two layers gone the detailed router needed far more effort: it went
-from 9,472 violations after its first pass to none after eight more, and
-the run took 89 minutes at a peak of 17.4 GB, the most of any block so far.
-Every slack is positive, the worst being +10.4 ps of BC hold. Its tree came
-out at 148.3 to 186.7 ps at BC and 238.5 to 290.9 ps at WC, and at those
-figures the worst slack is +4.7 ps of BC hold.
+The fourth layout is the block built as a macro, with the block grid, routing
+on M2 to M5 only, the current SDC and the 40 ps hold margin. With the two
+layers gone the detailed router needed far more effort: it went from 9,472
+violations after its first pass to none after eight more, and the run took
+89 minutes at a peak of 17.4 GB. Every slack is positive, the worst being
++10.4 ps of BC hold. Its tree came out at 148.3 to 186.7 ps at BC and 238.5 to
+290.9 ps at WC, and at those figures the worst slack is +4.7 ps of BC hold.
 
 The fifth layout is the macro block again with the unit clock moved to the
 built tree, after clock tree synthesis and after global routing, and it
@@ -624,20 +619,20 @@ minutes at a peak of 10.2 GB beside another layout.
 psb_bchdec
 ~~~~~~~~~~
 
-The rest of the decoder is small (296 µm² of standard cells with 389
-flops, and the three chunk buffers as ``fakeregfile_128x64`` macros), and
-it takes the syndrome, Berlekamp-Massey and Chien blocks as macros. At 40% the die is
-307 µm on a side. In the first run the floorplan, placement, clock tree
-synthesis and global routing went through, global routing with no overflow
-and 2.5% of its resources used. The macro placer put the three chunk buffers
-in a column at the left edge of the die, with their pins facing a channel
-4 µm wide (two halos) to the syndrome block. The detailed router went from
-4,055 violations after its first pass to 355 after its 25th, jumped back to
-2,642 and stood at 685 when the run was stopped after 4 hours and 11 minutes
-of detailed routing, at a peak of 9.9 GB. In its report after the 25th pass,
-2,397 of the 2,642 violations (end-of-line keep-out, shorts and cut
-spacing on M2 to M5) lie in one square of 20 µm at that corner, where the
-three buffers' lines meet the logic that reads them.
+The rest of the decoder is small (296 µm² of standard cells with 389 flops,
+and the three chunk buffers as ``fakeregfile_128x64`` macros), and it takes
+the syndrome, Berlekamp-Massey and Chien blocks as macros. At a starting
+utilization of 40% the die is 307 µm on a side. In the first run the
+floorplan, placement, clock tree synthesis and global routing went through,
+global routing with no overflow and 2.5% of its resources used. The macro
+placer put the three chunk buffers in a column at the left edge of the die,
+with their pins facing a channel 4 µm wide (two halos) to the syndrome block.
+The detailed router went from 4,055 violations after its first pass to 355
+after its 25th, jumped back to 2,642 and stood at 685 when the run was stopped
+after 4 hours and 11 minutes of detailed routing, at a peak of 9.9 GB. In its
+report after the 25th pass, 2,397 of the 2,642 violations (end-of-line
+keep-out, shorts and cut spacing on M2 to M5) lie in one square of 20 µm at
+that corner, where the three buffers' lines meet the logic that reads them.
 
 That run would have missed hold as well. Against the default unit clock,
 clock tree synthesis found 452 endpoints short of hold, by up to 344.1 ps at
@@ -652,26 +647,26 @@ clock tree synthesis. It found 304 endpoints short of hold, by up to
 buffer limit (RSZ-0060) after 2,194 buffers with the worst at -268.8 ps.
 The run took 4 minutes at a peak of 0.9 GB.
 
-The timing models of the macro blocks are not the cause, because they ask
-for only 17 to 28 ps of hold at these inputs. The cause is the depth of the
+The timing models of the macro blocks are not the cause, because they ask for
+only 17 to 28 ps of hold at these inputs. The cause is the depth of the
 parent's own tree against the default unit clock. In the first run the clock
 reached ``u_syn/i_clk`` at 418.3 ps at BC, after 238.5 ps on one wire from a
-buffer that drove five macro clock pins across the die, while the flops of
-the parent sat behind delay buffers at about 320 ps. An input launched at the 60 ps
-early edge then had to be held for more than 350 ps. Clock tree synthesis on
-the placement of the second run, before repair, gives 238.6 to 436.2 ps at
-BC and 354.4 to 501.6 ps at WC, with the macro clock pins at the late end,
-and ``syn/blocks.mk`` now times the block at those figures (239, 502 and
-436 ps). After these two runs the block was listed among the known issues.
+buffer that drove five macro clock pins across the die, while the flops of the
+parent sat behind delay buffers at about 320 ps. An input launched at the
+60 ps early edge then had to be held for more than 350 ps. Clock tree
+synthesis on the placement of the second run, before repair, gives 238.6 to
+436.2 ps at BC and 354.4 to 501.6 ps at WC, with the macro clock pins at the
+late end, and ``syn/blocks.mk`` times the block at those figures (239, 502 and
+436 ps).
 
-The macros are now placed by hand (``syn/bchdec_macros.tcl``) on a die of
-298 by 232 µm, where the macro placer had used 307 by 307 µm. The Chien and
-Berlekamp-Massey blocks stand at the top, turned so that their clock pins
-meet across a channel of 25 µm, and the syndrome block and the three chunk
-buffers stand below, 15.6 µm apart. Clock tree synthesis is asked to cluster
-macro clock pins one at a time within 20 µm (``PNR_CTS_ARGS_psb_bchdec``).
-With nine macro clock pins the tool built its macro tree in one level
-either way, so that option changed nothing here.
+In the later runs the macros are placed by hand (``syn/bchdec_macros.tcl``) on
+a die of 298 by 232 µm, where the macro placer had used 307 by 307 µm. The
+Chien and Berlekamp-Massey blocks stand at the top, turned so that their clock
+pins meet across a channel of 25 µm, and the syndrome block and the three
+chunk buffers stand below, 15.6 µm apart. Clock tree synthesis is asked to
+cluster macro clock pins one at a time within 20 µm
+(``PNR_CTS_ARGS_psb_bchdec``). With nine macro clock pins the tool built its
+macro tree in one level either way, so that option changed nothing here.
 
 This arrangement ran first as a trial, on abstracts that the three macro
 blocks wrote after their clock tree synthesis (the flow's
@@ -733,8 +728,7 @@ minutes at a peak of 11.2 GB beside another layout.
 With the macro placer's arrangement, the clock reached ``u_syn/i_clk`` after
 277.8 ps on one wire from one of the two buffers of the macro tree, each of
 which drove four or five macro clock pins. By hand, the macro clock pins lie
-within about 90 by 70 µm,
-and the spread at BC dropped from 195 to 30 ps.
+within about 90 by 70 µm, and the spread at BC dropped from 195 to 30 ps.
 
 psb_fq_done
 ~~~~~~~~~~~
@@ -746,10 +740,10 @@ out again with the current SDC it passes with +9.4 ps of BC hold, its tree
 at 94.6 to 110.3 ps at BC and 164.1 to 188.6 ps at WC (37 minutes on a
 faster machine, 7.2 GB).
 
-As a macro block (block grid, routing on M2 to M5, 30% utilization) it
-passes too: +16.5 ps of BC hold and +24.3 ps at its own tree. The die grew
-from 6,920 to 9,213 µm², and the run took 56 minutes at a peak of 8.0 GB
-beside another layout.
+As a macro block (block grid, routing on M2 to M5, starting at 30%
+utilization) it passes too: +16.5 ps of BC hold and +24.3 ps at its own tree.
+The die grew from 6,920 to 9,213 µm², and the run took 56 minutes at a peak of
+8.0 GB beside another layout.
 
 Its run with the unit clock moved to the built tree gives the figures of
 the table. Clock tree synthesis built 153.3 to 177.2 ps at BC and 231.9 to
@@ -761,19 +755,19 @@ another layout.
 psb_fq_die
 ~~~~~~~~~~
 
-The die state passes with a hold margin of 40 ps. It is laid out at 30%
+The die state passes with a hold margin of 40 ps. It starts at 30%
 utilization, because at 40% its 2,976 ports need more edge positions than the
-die has (the flow asked for a perimeter of 285.7 µm against 281.6 µm).
+die has (the flow asked for a perimeter of 285.7 µm against 281.6 µm). The run
+of the table ends at 37%.
 
-The first layout routed clean, but in that RTL ``o_fetch_valid`` was a
-compare of ``position_r`` against the pool count that ``i_count`` supplies
-for the slot being refilled, with no flop between the port and the output.
-Laid out alone, that path got the rest of the cycle after both 40% budgets,
-and it missed WC setup by 53.2 ps (29.6 ps at the block's own clock latency).
-The RTL now registers that compare when the refill picks the die, so
-``o_fetch_valid`` comes from flops. A ``POOL_COUNT`` write in the cycle
-before the look holds the look for one cycle (``i_count_write``, one more
-port).
+The first layout routed clean, but in that RTL ``o_fetch_valid`` was a compare
+of ``position_r`` against the pool count that ``i_count`` supplies for the
+slot being refilled, with no flop between the port and the output. Laid out
+alone, that path got the rest of the cycle after both 40% budgets, and it
+missed WC setup by 53.2 ps (29.6 ps at the block's own clock latency). The RTL
+of the later layouts registers that compare when the refill picks the die, so
+``o_fetch_valid`` comes from flops. A ``POOL_COUNT`` write in the cycle before
+the look holds the look for one cycle (``i_count_write``, one more port).
 
 The second layout, on that RTL, routed clean at a peak of 6.5 GB and met
 setup at both corners (+197.4 ps at WC), but it missed BC hold by 1.2 ps at
@@ -789,7 +783,7 @@ layout passes. The run took 23 minutes at a peak of 6.9 GB, and the worst
 slack is +13.5 ps of BC hold (+33.1 ps at its own clock latency). The fourth,
 with the current SDC, passes with +13.6 ps of BC hold, its tree at 81.5 to
 102.7 ps at BC and 144.6 to 178.2 ps at WC (26 minutes, 6.5 GB). The fifth
-is its run as a macro block, at the same 30% and routing on M2 to M5. It
+is its run as a macro block, from the same 30% and routing on M2 to M5. It
 passes with +12.0 ps of BC hold and +32.1 ps at its own tree (36 minutes,
 6.7 GB).
 
@@ -808,12 +802,13 @@ psb_fq
 ~~~~~~
 
 The flash queue is laid out with ``psb_fq_place`` flattened into it and the
-completion and die tables as macros. Laid out alone, placement's dispatch
-ran from ``i_chan_ok`` to ``o_prog_valid`` and ``o_route_valid`` with no
-flop in between, because ``psb_fq`` builds ``i_chan_ok`` from the command
-slots and route locks that ``o_prog_valid`` then takes. Placement now picks
-the die and makes its last check from a copy of ``i_chan_ok`` registered one
-cycle earlier, so both outputs come from flops.
+completion and die tables as macros. Laid out alone on an earlier RTL,
+placement's dispatch ran from ``i_chan_ok`` to ``o_prog_valid`` and
+``o_route_valid`` with no flop in between, because ``psb_fq`` builds
+``i_chan_ok`` from the command slots and route locks that ``o_prog_valid``
+then takes. Placement therefore picks the die and makes its last check from a
+copy of ``i_chan_ok`` registered one cycle earlier, so both outputs come from
+flops.
 
 A channel turns unusable only by taking a program or a read, and placement
 sends one program and then settles for a cycle. The copy can therefore only
@@ -824,51 +819,47 @@ never delays a read.
 
 The first runs of ``psb_fq_place`` with the two tables as macros stopped in
 synthesis, because the library cell of a macro has no parameters and the
-instances pass some, and then, with the two blocks blackboxed by name and
-the parameters dropped (see `Partition`_), in the power grid of the
-floorplan (PDN-0006, the M6 straps over ``u_die`` blocked by obstructions on
-M7). The two tables had been laid out as stand-alone blocks, with straps and
-pins on M6 and routing up to M7. They are now laid out as macro blocks (see
+instances pass some, and then, with the two blocks blackboxed by name and the
+parameters dropped (see `Partition`_), in the power grid of the floorplan
+(PDN-0006, the M6 straps over ``u_die`` blocked by obstructions on M7). The
+two tables had been laid out as stand-alone blocks, with straps and pins on M6
+and routing up to M7. They are laid out as macro blocks instead (see
 `Partition`_), which also rules out ``psb_fq_place`` as a block between them
 and ``psb_fq``.
 
-With that grid, the first run of ``psb_fq`` (44,767 cells, 16 macros)
-stopped in the floorplan because the ring did not fit between core and die
-(PDN-0351, 0.66 µm short with the flow's 1 µm margin), so a parent now has a
-margin of 2 µm. The floorplan and its grid then passed, and the run stopped
-in clock tree synthesis. The macro placer had lined up the register files
-of the in-flight table along the bottom edge, 4 µm apart, and with halos of
-2 µm no row runs between them. Two leaf buffers for the clock pins of those
-macros were put into the gaps, about 28 µm (more than 100 rows) from the
-nearest row, and detailed placement cannot move a cell that far (DPL-0036).
-The block now has halos of 6 µm.
+With that grid, the first run of ``psb_fq`` (44,767 cells, 16 macros) stopped
+in the floorplan because the ring did not fit between core and die (PDN-0351,
+0.66 µm short with the flow's 1 µm margin), so a parent has a margin of 2 µm.
+The floorplan and its grid then passed, and the run stopped in clock tree
+synthesis. The macro placer had lined up the register files of the in-flight
+table along the bottom edge, 4 µm apart, and with halos of 2 µm no row runs
+between them. Two leaf buffers for the clock pins of those macros were put
+into the gaps, about 28 µm (more than 100 rows) from the nearest row, and
+detailed placement cannot move a cell that far (DPL-0036). The later runs have
+halos of 6 µm (``PNR_HALO_psb_fq``).
 
 The third run, with those halos, got through placement and clock tree
 synthesis. The tree has to reach macros on every side of a die 256 µm wide,
-and before repair, on placement parasitics, it came out at 369.3 to
-635.4 ps at BC and 532.6 to 834.2 ps at WC, far deeper than the default
-figures. Against the 60 ps early edge, 3,921 endpoints were short of hold,
-by up to 650.6 ps, so the run was stopped in hold repair, and the block is
-now timed at its own figures (369, 834 and 635 ps).
+and before repair, on placement parasitics, it came out at 369.3 to 635.4 ps
+at BC and 532.6 to 834.2 ps at WC, far deeper than the default figures.
+Against the 60 ps early edge, 3,921 endpoints were short of hold, by up to
+650.6 ps, so the run was stopped in hold repair.
 
-The fourth run, at those figures, stopped in clock tree synthesis with the
-hold repair's buffer limit reached (RSZ-0060). The spread of about 300 ps
-inside the block's own tree is more than repair can make up, so the next
-attempt needs a smaller die or a different macro arrangement.
+The fourth run, timed at the block's own figures (369, 834 and 635 ps),
+stopped in clock tree synthesis with the hold repair's buffer limit reached
+(RSZ-0060). The spread of about 300 ps inside the block's own tree is more
+than repair can make up on that die and with that macro arrangement.
 
-After these four runs the block was listed among the known issues with the
-figures of its clock tree.
-
-The next two runs take the macros out of the macro placer's hands
+The fifth and sixth runs take the macros out of the macro placer's hands
 (``syn/fq_macros.tcl``) and put them on a die of 230 by 220 µm, with the two
-tables at the top, the block pool and the in-flight table in one group at
-the bottom, and the unit clock moved to the built tree after clock tree
-synthesis. Up to that point the block is timed at the default figures, since
-those of the third run described a tree that is no longer built. Clock tree synthesis clusters macro clock pins in pairs within
-20 µm (``PNR_CTS_ARGS_psb_fq``). Asked for clusters of one, as in
-``psb_bchdec``, the tool found no cluster at all for the 26 macro clock pins
-and crashed (signal 11 while writing the clock nets), so that run gave no
-result.
+tables at the top, the block pool and the in-flight table in one group at the
+bottom, and the unit clock moved to the built tree after clock tree synthesis.
+Up to that point the block is timed at the default figures, since those of the
+third run described a tree that is no longer built. Clock tree synthesis
+clusters macro clock pins in pairs within 20 µm (``PNR_CTS_ARGS_psb_fq``).
+Asked for clusters of one, as in ``psb_bchdec``, the tool found no cluster at
+all for the 26 macro clock pins and crashed (signal 11 while writing the clock
+nets), so that run gave no result.
 
 In the fifth run the macro clock pins lay within about 130 by 70 µm, but the
 tree still came out at 330.7 to 611.4 ps at BC and 521.5 to 811.8 ps at WC.
@@ -884,27 +875,26 @@ earliest flop.
 
 The sixth run puts every macro one halo (6 µm) from the core edge, keeps the
 rows a halo away from each macro (``PNR_ROWS_HALO_psb_fq``), and stands the
-RAMs closer than two halos apart, so the only rows outside the main logic
-area are in the channel of 28 µm between the tables, which opens onto it.
-Clock tree synthesis then built 244.6 to 345.5 ps at BC and 374.5 to
-505.5 ps at WC, a spread of 101 ps against 281 ps, and hold repair met its
-margin with 9,172 buffers. Setup did not. 1,075 outputs missed it after
-repair, by up to 349.7 ps, all of them paths from ``i_rst_n``:
-``o_fw_tdata`` (1,024 bits), ``o_fr_tready``, ``o_fw_tvalid``,
-``o_fw_tlast``, ``o_lane_pg_ready`` and ``o_job_ready``. Every FIFO gates its
-valid and ready with the reset port, so that no transfer is taken in reset,
-and in ``psb_fq`` that gate sits at the start of long paths to the outputs.
-In ``psb_fq_route`` each lane's valid selects which channel's
-``o_fw_tdata`` carries its beat, and in ``psb_fq_read`` about fifteen levels
-of logic lie between the order FIFOs and ``o_fr_tready``. From an input that
-arrives 937.5 ps after the late unit clock edge, to an output due 1,250 ps
-before the early one, those paths have about 680 ps, and they take more
-than 1 ns. These were faults of the RTL, not of the layout. The data of a
-channel now follows the lane that owns its lock (a register, see
-``a_owner``) rather than the lane's valid, and ``psb_fq_read`` works from
-the fill levels of its FIFOs and gates ``o_fr_tready`` with the reset at the
-port only. Both changes pass the unit and top-level tests, but the block has
-not been laid out on them yet.
+RAMs closer than two halos apart, so the only rows outside the main logic area
+are in the channel of 28 µm between the tables, which opens onto it. Clock
+tree synthesis then built 244.6 to 345.5 ps at BC and 374.5 to 505.5 ps at WC,
+a spread of 101 ps against 281 ps, and hold repair met its margin with 9,172
+buffers. Setup did not. 1,075 outputs missed it after repair, by up to
+349.7 ps, all of them paths from ``i_rst_n``: ``o_fw_tdata`` (1,024 bits),
+``o_fr_tready``, ``o_fw_tvalid``, ``o_fw_tlast``, ``o_lane_pg_ready`` and
+``o_job_ready``. Every FIFO gates its valid and ready with the reset port, so
+that no transfer is taken in reset, and in ``psb_fq`` that gate sits at the
+start of long paths to the outputs. In ``psb_fq_route`` each lane's valid
+selects which channel's ``o_fw_tdata`` carries its beat, and in
+``psb_fq_read`` about fifteen levels of logic lie between the order FIFOs and
+``o_fr_tready``. From an input that arrives 937.5 ps after the late unit clock
+edge, to an output due 1,250 ps before the early one, those paths have about
+680 ps, and they take more than 1 ns. These were faults of the RTL, not of the
+layout. The data of a channel now follows the lane that owns its lock (a
+register, see ``a_owner``) rather than the lane's valid, and ``psb_fq_read``
+works from the fill levels of its FIFOs and gates ``o_fr_tready`` with the
+reset at the port only. Both changes pass ``make test``, but the block has not
+been laid out on them yet.
 
 The sixth run went on to global routing on the earlier RTL and stopped there
 with congestion (GRT-0116) after 30 extra iterations: 61,078 overflows, most
@@ -914,25 +904,26 @@ A die of 230 by 220 µm is too small for the wiring of this block over its
 macros. The run took about 75 minutes to that point, 46 of them in global
 routing.
 
-After these two runs with the macros placed by hand, the large build's
-``psb_fq`` is listed among the known issues, and the flash queue is laid out
-whole and flat at the small build's parameters (``psb_fq_small``: 8
-channels, 4 dies, 1 lane, 1 decoder, 768 pages, 2,048 entries).
+The large build's ``psb_fq`` is not routed (see the README's known issues),
+and the flash queue is laid out whole and flat at the small build's parameters
+(``psb_fq_small``: 8 channels, 4 dies, 1 lane, 1 decoder, 768 pages, 2,048
+entries).
 
 psb_fq_small
 ~~~~~~~~~~~~
 
-The flash queue of the small build is laid out whole and flat, with its 2
-pool RAMs and 10 in-flight table register files placed by the macro
-placer, on a die of 148 by 148 µm at 40%. It is 42,906 cells after
-synthesis, past the 40,000 of a single run, so it is a reduced size by that
-rule too. The first run was made on the RTL with the reset paths of
-``psb_fq_read`` and ``psb_fq_route`` changed. Clock tree synthesis built
-255.9 to 319.5 ps at BC and 359.1 to 461.4 ps at WC, found no setup
-violation, and met the hold margin with 8,219 buffers. Global routing found
-1,710 endpoints short of hold on its parasitics and repair added 5,091
-buffers with no setup violation. The run was stopped after about 50
-minutes in the incremental global routing that follows that repair.
+The flash queue of the small build is laid out whole and flat, with its 2 pool
+RAMs and 10 in-flight table register files placed by the macro placer, on a
+die of 148 by 148 µm from a starting utilization of 40%. At 42,906 cells after
+synthesis it is past 40,000 cells too, and the small build's parameters are
+the reduced sizes that the rule of `Partition`_ allows. The first run was made
+on the RTL with the reset paths of ``psb_fq_read`` and ``psb_fq_route``
+changed. Clock tree synthesis built 255.9 to 319.5 ps at BC and 359.1 to
+461.4 ps at WC, found no setup violation, and met the hold margin with 8,219
+buffers. Global routing found 1,710 endpoints short of hold on its parasitics
+and repair added 5,091 buffers with no setup violation. The run was stopped
+after about 50 minutes in the incremental global routing that follows that
+repair.
 
 That repair aimed at the unit clock of clock tree synthesis, and detailed
 placement then moved cells by 60,289 µm in all to fit the 5,091 buffers,
@@ -946,17 +937,17 @@ seconds and the global routing step 9 minutes. The detailed router went
 from 12,023 violations after its first pass to none in 59 minutes on three
 threads, at a peak of 16.3 GB.
 
-The routed block (21,273 µm² of core at 45%) misses BC hold by 1.4 ps at
-its own routed tree (155.0 to 211.6 ps at BC, 250.0 to 331.5 ps at WC), and
-the miss lies inside the block: from ``u_place.job_r[268]`` to the write
-data of an in-flight table register file, whose library asks for 50 ps of
-hold, with the register file's clock 7.6 ps later than the flop's. Repair
-had left that path at least 20 ps above zero on global routing parasitics,
-and the routed wires took more than that back, as at the outputs of
-``psb_fq_die`` and ``psb_bchdec_chien``. Every other slack at its own tree
-is positive (WC setup +437.3 ps, WC hold +81.1 ps, BC setup +663.2 ps).
-Against the figures of global routing, BC hold misses by 30.4 ps at
-``o_lane_job_hdr[19]``, captured there at 255.6 ps against 211.6 ps on the
+The routed block (21,273 µm² of core, 45% at the end of the run) misses BC
+hold by 1.4 ps at its own routed tree (155.0 to 211.6 ps at BC, 250.0 to
+331.5 ps at WC), and the miss lies inside the block: from
+``u_place.job_r[268]`` to the write data of an in-flight table register file,
+whose library asks for 50 ps of hold, with the register file's clock 7.6 ps
+later than the flop's. Repair had left that path at least 20 ps above zero on
+global routing parasitics, and the routed wires took more than that back, as
+at the outputs of ``psb_fq_die`` and ``psb_bchdec_chien``. Every other slack
+at its own tree is positive (WC setup +437.3 ps, WC hold +81.1 ps, BC setup
++663.2 ps). Against the figures of global routing, BC hold misses by 30.4 ps
+at ``o_lane_job_hdr[19]``, captured there at 255.6 ps against 211.6 ps on the
 routed tree. The run took 82 minutes in all.
 
 The third run aimed hold repair 40 ps above zero, as those two blocks do,
@@ -1033,15 +1024,16 @@ the output buffer and must hold until 282 ps, and the routed wires took back
 more than the 20 ps that repair left on estimated parasitics, as in
 ``psb_fq_die`` and ``psb_bchdec_chien``. Timed at its own routed tree, every
 slack is positive, the worst being +22.2 ps of BC hold, so the block passes.
-That run was made before the unit clock was updated in clock tree synthesis.
+That run kept the unit clock at its figures through repair, without the
+updates of `The unit clock`_.
 
 psb_wcq
 ~~~~~~~
 
 The write-cache lists are nearly all RAM. The 36 macros take 70,549 of the
-71,309 µm² of cell area, so at 40% the die is 424 µm on a side. Two runs at
-the macro placer's arrangements failed, and the RAMs are now placed by hand
-(``syn/wcq_macros.tcl``).
+71,309 µm² of cell area, so at a starting utilization of 40% the die is 424 µm
+on a side. Two runs at the macro placer's arrangements failed, and the later
+runs place the RAMs by hand (``syn/wcq_macros.tcl``).
 
 At 40% the clock tree came out 474 to 844 ps deep at WC and 311 to 683 ps at
 BC after global routing, with the RAM clock pins at the late end. Setup and
@@ -1064,9 +1056,9 @@ state RAMs (``fakeram_512x8``) and the logic sit. A fakeram has its pins on
 its left edge, so the RAMs stand in pairs whose pin edges face a channel of
 12 µm, and pairs meet back to back. The state RAMs are narrower than the
 5.4 µm pitch of the M5 supply straps, and each one starts 5 µm into a strap
-period so that a strap pair crosses its supply pins (in the first try of
-this floorplan, three of them had no strap, PDN-0233). The core is 288 by
-402 µm (115,000 µm², 62%), against 178,138 µm² at 40%.
+period so that a strap pair crosses its supply pins (in the first try of this
+floorplan, three of them had no strap, PDN-0233). The core is 288 by 402 µm
+(115,776 µm², 62%), against 178,138 µm² at 40%.
 
 The first run with that floorplan, with the unit clock updated in clock tree
 synthesis, was stopped after clock tree synthesis. The tree came out at
@@ -1091,8 +1083,7 @@ run was stopped in global routing. Keeping the logic out of the channels,
 with placement blockages over the two rows or with no rows cut within 6 µm
 of a RAM, made global placement diverge (GPL-0305) in both tries.
 
-After these runs and the two before them the block is listed among the
-known issues with the figures of the first run above, and
-``syn/blocks.mk`` keeps its floorplan. The deep and uneven tree over a die
-of 300 by 400 µm, with RAM clock pins on long wires, is what has to be
-solved first.
+The block is not routed (see the README's known issues). The table gives the
+figures of the first run with the hand placement, whose floorplan
+``syn/blocks.mk`` keeps. What holds the block back is the deep and uneven tree
+over a die of 300 by 400 µm, with the RAM clock pins on long wires.
