@@ -208,7 +208,8 @@ Run                               Result
 command                           ``make model-wcq`` (rumur with 2 threads,
                                   ``cc -O2 -mcx16``)
 states, rule firings              551,936 states, 5,007,812 firings
-run time                          about 60 s to check plus 10 s to compile
+run time                          about 55 s to check plus 6 s to compile,
+                                  2 minutes with the variants below
 ================================= ==========================================
 
 What the model and the testbench found
@@ -228,24 +229,43 @@ so an insert that reused an entry could issue before the flush done that
 had freed it, and it was refused. They now issue in acceptance order.
 
 We also removed one mechanism at a time from the model to confirm that
-each is needed. Every variant fails within seconds:
+each is needed. The constant ``VARIANT`` in the model selects what is
+removed (0 is the design). ``make model-wcq`` checks the design first and
+then builds variants 1 to 5. Each of them must stop on a check of the model
+within 300 s, and the target prints the message it stopped on. In our run
+every variant was caught within 20 s:
 
-====================================== ======================================
-Removed                                Failure
-====================================== ======================================
-state bypass                           flush start right after the insert of
-                                       the same entry sees it free
-next bypass                            flush done of the head right after an
-                                       insert behind it reads a stale next
-                                       link
-prev bypass                            flush done of an entry right after the
-                                       done of its predecessor reads a stale
-                                       previous link
-the stage 2 check at issue             a read and a write meet on one port
-response FIFO room check               the FIFO overflows while responses are
-                                       held
-walker read while a record is taken    no progress with every ready high
-====================================== ======================================
+======= =========================== =======================================
+Variant Removed                     Failure
+======= =========================== =======================================
+1       state bypass                a second insert of an entry right after
+                                    the first sees the entry still free and
+                                    succeeds, so the decision differs from
+                                    the reference
+2       next bypass                 flush done of the head right after an
+                                    insert behind it reads the stale next
+                                    link and uses it as a write address,
+                                    which Rumur stops as a read of an
+                                    undefined value
+3       prev bypass                 flush done of an entry right after the
+                                    done of its predecessor reads a stale
+                                    previous link and leaves the emptied
+                                    class with a tail, so the lists no
+                                    longer match the reference
+4       the stage 2 check at issue  a read and a write meet on one RAM in
+                                    one cycle
+5       response FIFO room check    the response queue overflows while
+                                    responses are held
+none    walker read while a record  not caught, every check passes
+        is taken
+======= =========================== =======================================
+
+The walker's read while a record is taken cannot be removed in a way that
+fails. It only saves a cycle per record. Without it the walker waits for an
+empty record register, so a record leaves every third cycle instead of every
+second. The taken record still counts as progress in the work measure, and
+the model does not check the record rate, so this variant passes and is not
+part of ``make model-wcq``.
 
 Directed cases
 ~~~~~~~~~~~~~~

@@ -5,6 +5,16 @@ const
   NC: 2;
   RSP_DEPTH: 2;
 
+  -- 0 is the design. Each other variant removes one mechanism, and a check
+  -- must catch it: 1 to 3 drop the state, next and prev bypass, 4 issues
+  -- with stage 2 busy and 5 issues an insert without response room.
+  VARIANT: 0;
+  STATE_BYPASS: VARIANT != 1;
+  NEXT_BYPASS: VARIANT != 2;
+  PREV_BYPASS: VARIANT != 3;
+  ISSUE_WAITS_FOR_S2: VARIANT != 4;
+  ISSUE_WAITS_FOR_RSP: VARIANT != 5;
+
 type
   Entry: scalarset(NE);
   Class: scalarset(NC);
@@ -166,12 +176,12 @@ end;
 -- handshakes, all from registers
 function CanIssue(): boolean;
 begin
-  return !s0.valid & !s2.valid & !WalkBusy();
+  return !s0.valid & (!s2.valid | !ISSUE_WAITS_FOR_S2) & !WalkBusy();
 end;
 
 function InsEligible(): boolean;
 begin
-  return insBufValid & rspCount + InsertsInFlight() < RSP_DEPTH;
+  return insBufValid & (rspCount + InsertsInFlight() < RSP_DEPTH | !ISSUE_WAITS_FOR_RSP);
 end;
 
 -- The older buffered request goes first and a flush event wins a tie. An
@@ -293,19 +303,19 @@ begin
     cap.kind := s1.kind;
     cap.entry := e;
     CopyClass(cap.cls, s1.cls);
-    if s3.valid & s3.stWe & s3.stAddr = e then
+    if STATE_BYPASS & s3.valid & s3.stWe & s3.stAddr = e then
       cap.st := s3.st;
       CopyClass(cap.stCls, s3.stCls);
     else
       CopyState(cap.st, outSt);
       CopyClass(cap.stCls, outCls);
     endif;
-    if s3.valid & s3.nextWe & s3.nextAddr = e then
+    if NEXT_BYPASS & s3.valid & s3.nextWe & s3.nextAddr = e then
       CopyEntry(cap.next, s3.nextData);
     else
       CopyEntry(cap.next, outNext);
     endif;
-    if s3.valid & s3.prevWe & s3.prevAddr = e then
+    if PREV_BYPASS & s3.valid & s3.prevWe & s3.prevAddr = e then
       CopyEntry(cap.prev, s3.prevData);
     else
       CopyEntry(cap.prev, outPrev);
