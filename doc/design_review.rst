@@ -621,18 +621,15 @@ Pass 2 reads
        copy between its command and its last beat, and ``RESUME_DONE``
        pulses 3 cycles after the last status. Each of the 36 page reads
        that follows another on its channel is commanded after the status
-       of that read. The first version of the test failed on two RTL
-       assertions. ``a_seal_alone`` in ``psb_resume`` rejected a seal copy
-       beside any open page read, which this case allows once every
-       verdict is in, and now rejects only a page read whose verdict is
-       still to come. ``a_open_matches`` in ``psb_resume_fetch`` showed a
-       fault in the design. A verdict frees its slot, the slot can take a
-       new page before the old read's status, and the channel check read
-       the channel from the slot, so it saw the new page's channel as busy
-       and the old read's channel as free. Each decoder now keeps the
-       channel of its open page read (``a_open_channels``). On the old RTL
-       the port check of channel order did not fail in this test, so only
-       the assertion showed the fault
+       of that read. The case also needs two RTL details.
+       ``a_seal_alone`` in ``psb_resume`` rejects only a page read whose
+       verdict is still to come beside a seal copy. A verdict frees its
+       slot, and the slot can take a new page before the old read's
+       status, so each decoder keeps the channel of its open page read
+       rather than reading it from the slot (``a_open_channels``). With
+       the channel read from the slot, ``a_open_matches`` in
+       ``psb_resume_fetch`` failed in this test while the port check of
+       channel order did not
      - passes
    * - 57
      - A page read counted as open from its pick, but resume sees it open
@@ -813,7 +810,7 @@ Budgets and generations
        free forgot that a replacing link also takes one.
      - medium
      - Generations do not wrap. ARM is then refused with ``BAD_CONFIG``,
-       which now names the generation check, firmware recovers by erasing
+       which names the generation check, firmware recovers by erasing
        the dump area and resetting the block, and the advice is gone.
      - top ``generation_wrap`` (ARM refused after the dump at 0xFFFFFFFF)
      - passes
