@@ -893,8 +893,8 @@ edge, to an output due 1,250 ps before the early one, those paths have about
 layout. The data of a channel now follows the lane that owns its lock (a
 register, see ``a_owner``) rather than the lane's valid, and ``psb_fq_read``
 works from the fill levels of its FIFOs and gates ``o_fr_tready`` with the
-reset at the port only. Both changes pass ``make test``, but the block has not
-been laid out on them yet.
+reset at the port only. Both changes pass ``make test`` and are in the
+seventh run.
 
 The sixth run went on to global routing on the earlier RTL and stopped there
 with congestion (GRT-0116) after 30 extra iterations: 61,078 overflows, most
@@ -903,6 +903,22 @@ blocks. At placement, 12.3% of the routing tiles were already over capacity.
 A die of 230 by 220 µm is too small for the wiring of this block over its
 macros. The run took about 75 minutes to that point, 46 of them in global
 routing.
+
+The seventh run, on the RTL with the two changes, keeps the hand placement
+on a die of 270 by 260 µm (39% at the start), with the flow's repair in
+global routing skipped and a 40 ps margin for the repair after it, as in
+``psb_fq_small``. Synthesis gave 45,306 cells. At placement 6.6 to 7.2% of
+the routing tiles were over capacity, against 9.3 to 10.2% on the smaller
+die. Repair before clock tree synthesis found no setup violation, and the
+36 outputs that missed setup at the built tree were repaired to +0.4 ps, so
+the paths from ``i_rst_n`` are gone. The larger die cost the tree, though.
+It came out at 302.7 to 513.2 ps at BC and 456.1 to 702.0 ps at WC, a spread
+of 210 ps. Hold repair found 4,781 endpoints short and stopped 21.0 ps short
+at ``o_fw_tvalid[9]`` (RSZ-0064) after inserting 7,970 buffers, and detailed
+placement could not place 12 of them (DPL-0036), so the run stopped in clock
+tree synthesis after 18 minutes. A die between the two sizes trades the
+congestion of the smaller one against the spread of the larger one, and it
+was not tried.
 
 The large build's ``psb_fq`` is not routed (see the README's known issues),
 and the flash queue is laid out whole and flat at the small build's parameters

@@ -32,9 +32,9 @@
 #                      route the block again after the repair at the updated
 #                      unit clock, default 0 (routed incrementally)
 #
-# A unit past about 50,000 cells does not fit one layout run in 24 GB, so
-# the decoder and the flash queue are laid out as their large submodules and
-# then as the rest of the unit with those submodules as macros. The two
+# A block past 40,000 cells may be laid out at reduced sizes or unit by unit,
+# so the decoder and the flash queue are laid out as their large submodules
+# and then as the rest of the unit with those submodules as macros. The two
 # decoders and the two encoder lanes are identical, so each is laid out once.
 
 PNR_BLOCKS = \
@@ -89,12 +89,17 @@ PNR_MACROS_psb_fq      = psb_fq_done psb_fq_die
 PNR_HALO_psb_fq        = 6 6
 # The macro placer spread the in-flight table's register files over every
 # edge of a die 256 µm wide, and the tree that reached them came out at 369
-# to 635 ps at BC before repair. The macros are now placed by hand with their
-# clock pins close together on a smaller die, each macro clock pin gets its
-# own branch of the tree, and the unit clock takes the built tree after clock
-# tree synthesis, so no figures from that run are kept.
-PNR_DIE_psb_fq             = 0 0 230 220
-PNR_CORE_psb_fq            = 5 5 225 215
+# to 635 ps at BC before repair. The macros are placed by hand with their
+# clock pins close together, each macro clock pin gets its own branch of the
+# tree, and the unit clock takes the built tree after clock tree synthesis,
+# so no figures from that run are kept. On a die of 230 by 220 µm the tree
+# spread over 101 ps but global routing stopped with congestion over the
+# macros, and on this die it spreads over 210 ps and hold repair stops
+# short in clock tree synthesis (doc/layout.rst).
+PNR_DIE_psb_fq             = 0 0 270 260
+PNR_CORE_psb_fq            = 5 5 265 255
+PNR_GRT_REROUTE_psb_fq     = 1
+PNR_GRT_HOLD_MARGIN_psb_fq = 40
 PNR_MACRO_PLACEMENT_psb_fq = fq_macros.tcl
 PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 2 -macro_clustering_max_diameter 20
 # The rows stopped 2 µm from each macro, and flops placed in the strips of
@@ -102,9 +107,8 @@ PNR_CTS_ARGS_psb_fq        = -macro_clustering_size 2 -macro_clustering_max_diam
 # away, so no row comes within a halo of a macro here.
 PNR_ROWS_HALO_psb_fq       = 6 6
 
-# The whole flash queue, flat, at the small build's parameters. The large
-# build's psb_fq has not been routed (doc/layout.rst), and a block past
-# 40,000 cells may be laid out at a reduced size.
+# The whole flash queue, flat, at the small build's parameters, since the
+# large build's psb_fq is not routed (doc/layout.rst).
 PNR_MODULE_psb_fq_small = psb_fq
 PNR_PARAMS_psb_fq_small = CHANNELS 8 DIES 4 LANES 1 DECODERS 1 MAX_PAGES 768 ENTRIES 2048
 # After the flow's repair in global routing (5,091 hold buffers, at the unit
