@@ -84,7 +84,8 @@ completing first.
 Decisions
 ---------
 
-These choices were made while writing the model, and the RTL follows them.
+The model and the RTL both follow these choices where the interface
+specification leaves room.
 
 * A retarget may go to any die with space, its own included, and it may use a
   reserve block. A first attempt never uses a reserve block. The interface
@@ -145,25 +146,48 @@ completed or failed seal.
 Directed tests
 --------------
 
-Each counterexample becomes a top-level test, run against the design (where
-each of them must pass):
+The top-level test ``order_cases`` in ``make test`` runs the counterexamples
+against the RTL. Each of its eight dumps (40 entries) has the generation
+before it on flash as the fallback, and once the dump has ended the block is
+reset and resumed. Every dump that seals is checked page by page against the
+reference model, and every resume against the model's answer for the flash
+contents.
 
-#. Seal program fails once, leaving a damaged copy whose trailer decodes, and
-   the retarget completes. Cut power after SEALED. Resume must pick the new
-   generation.
-#. Seal program fails three times with damaged copies, the fourth program
-   completes, and resume must pick the new generation. With a fourth failure
-   the dump ends seal-failed, no fifth seal program is issued, and resume
-   falls back.
-#. A data page fails and reads back erased. The next page on that die goes to
-   page 0 of the die's next pool block, and resume finds the retargeted copy.
-   Repeat with the failure on the last page of a block: the die's next block
-   must not be abandoned.
-#. A data page fails four times, later data pages are skipped for space, and
-   the seal lands on a reserve block. Resume must pick the new generation and
-   report that page's entries skipped.
-#. Hold data program statuses back for a long time, with one of them failing.
-   The seal command must not appear before the retarget has completed.
+#. The seal program fails once, leaving a damaged copy whose trailer decodes,
+   and the retarget completes. Resume must pick the new generation.
+#. The seal program fails three times with damaged copies and the fourth
+   program completes. Resume must pick the new generation.
+#. The seal program fails four times. The dump must end seal-failed with
+   four ``PROG_FAIL`` events, and resume must fall back.
+#. Data page 0 fails once and reads back erased. Resume must pick the new
+   generation, which it finds only through the retargeted copy.
+#. Data page 1 fails four times with damaged copies and is never placed. The
+   dump must match the model with that page not placed, and resume must pick
+   the new generation.
+#. The pool is five blocks of four pages on one die, so pages are placed in
+   issue order and data page 3 lands on the last page of the first block.
+   It fails once there with a damaged copy. The die must go on in its next
+   pool block, which the test checks by finding programs there after the
+   failure, and resume must pass over the damaged copy and pick the new
+   generation through the retargeted one.
+#. The pool is one block of two pages on each of four dies, with four reserve
+   blocks, and the dump has no journal or bitmap pages. The space rule lets
+   five of the ten data pages through, so the entries of the other five are
+   skipped for space. Data page 0 fails on page 0 of its block and on every
+   retarget. Its first failure costs the die the other page of the block,
+   which uses up the ordinary pool, so the seal must land on a reserve block.
+   The test checks that it did, that resume picks the new generation, and
+   that the seal copy in the manifest marks the entries of page 0 skipped.
+#. Every flash status is held back from the fault until 20,000 cycles after
+   the program of data page 6 has ended, and that program fails. The test
+   checks that the failed status was among those held and waited at least
+   that long, and that the seal was commanded only after the retarget of
+   page 6 had completed. Resume must pick the new generation.
+
+Dumps 6 to 8 stand for the decision on failures at the end of a block and
+for variants 4 and 5. The seal gate itself is also checked in every
+top-level test, where the testbench fails when a seal page reaches a channel
+before every page it references has completed.
 
 What the model leaves out
 -------------------------

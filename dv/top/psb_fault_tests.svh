@@ -333,27 +333,317 @@ task automatic test_min_pool();
 endtask
 
 // Directed cases of the dump ordering model, each with the generation
-// before it on flash as the fallback
+// before it on flash as the fallback. Besides the usual pool, a case can
+// run on one die, or on four pool blocks of two pages with four reserve
+// blocks, and it can hold every flash status back for a while.
+typedef enum int {
+  ORDER_POOL,
+  ORDER_ONE_DIE,
+  ORDER_SMALL_POOL
+} order_layout_e;
+
+localparam int ORDER_RESERVES = 4;
+
+// Pool and reserve blocks of a layout other than the usual one. One die
+// takes every page in issue order, so data page 3 is the last page of its
+// first block. In the small pool every die holds a single block, so a
+// program that fails on page 0 costs its die the other page.
+function automatic void order_blocks(order_layout_e layout, ref scan_block_t blocks[$],
+                                     ref scan_block_t reserves[$]);
+  blocks.delete();
+  reserves.delete();
+  if (layout == ORDER_ONE_DIE) begin
+    for (int k = 0; k < 5; k++) blocks.push_back('{0, 0, pool_first_block + k});
+    reserves = '{'{0, 1, 900}, '{1, 2, 901}};
+  end else if (layout == ORDER_SMALL_POOL) begin
+    for (int chan = 0; chan < 4; chan++) blocks.push_back('{chan, 0, pool_first_block});
+    for (int reserve = 0; reserve < ORDER_RESERVES; reserve++)
+    reserves.push_back('{4 + reserve, 0, 900 + reserve});
+  end
+endfunction
+
+// Pool of the listed blocks, each die using its own in list order, and the
+// listed reserve blocks. Every other die has an empty pool.
+task automatic load_order_pool(scan_block_t blocks[$], scan_block_t reserves[$]);
+  int count[CHANNELS][MAX_DIES];
+  pool_allowed.delete();
+  for (int chan = 0; chan < CHANNELS; chan++)
+    for (int die = 0; die < MAX_DIES; die++) count[chan][die] = 0;
+  foreach (blocks[index]) begin
+    int chan;
+    int die;
+    chan = blocks[index].chan;
+    die  = blocks[index].die;
+    u_apb.write(pool_block_addr(chan, die, count[chan][die]), blocks[index].block);
+    pool_allowed[{4'(chan), 2'(die), 12'(blocks[index].block)}] = 1;
+    count[chan][die]++;
+  end
+  for (int chan = 0; chan < CHANNELS; chan++)
+    for (int die = 0; die < MAX_DIES; die++)
+      u_apb.write(pool_count_addr(chan, die), count[chan][die]);
+  for (int reserve = 0; reserve < ORDER_RESERVES; reserve++) begin
+    if (reserve < reserves.size()) begin
+      u_apb.write(pool_reserve_addr(reserve),
+                  32'h8000_0000 | (reserves[reserve].chan << 16) | (reserves[reserve].die << 12) |
+                      reserves[reserve].block);
+      pool_allowed[{
+        4'(reserves[reserve].chan), 2'(reserves[reserve].die), 12'(reserves[reserve].block)
+      }] = 1;
+    end else begin
+      u_apb.write(pool_reserve_addr(reserve), 0);
+    end
+  end
+  cfg.pool_pages = longint'(blocks.size()) * pages_per_block;
+endtask
+
+function automatic bit [17:0] block_key(scan_block_t block);
+  return {4'(block.chan), 2'(block.die), 12'(block.block)};
+endfunction
+
+function automatic bit in_blocks(bit [26:0] addr, scan_block_t blocks[$]);
+  foreach (blocks[index]) if (addr[26:9] == block_key(blocks[index])) return 1;
+  return 0;
+endfunction
+
+// Every flash status held back from the fault until status_hold cycles
+// after the program of data page seq can have ended. A die stays busy
+// until its status is taken, so only a pool with a die for each page up to
+// seq gets that far.
+task automatic hold_statuses(string label, bit [31:0] generation, int seq, int status_hold,
+                             int first_prog, output longint unsigned released);
+  longint unsigned start;
+  longint unsigned release_at;
+  int idle;
+  int failing;
+
+  idle = flash_sts_idle_pct;
+  flash_sts_idle_pct = 100;
+  start = cycle;
+  failing = -1;
+  while (failing < 0) begin
+    @(posedge clk);
+    for (int index = first_prog; index < progs.size(); index++) begin
+      if (progs[index].has_data && progs[index].magic && progs[index].generation == generation &&
+          progs[index].ptype == PT_DATA && progs[index].seq == seq)
+        failing = index;
+    end
+    if (cycle > start + 400000)
+      tb_fail($sformatf("%s: data page %0d never programmed", label, seq));
+  end
+  release_at = progs[failing].data_cycle + longint'(flash_prog_time + flash_prog_jitter) +
+      longint'(status_hold);
+  while (cycle < release_at) @(posedge clk);
+  flash_sts_idle_pct = idle;
+  released = cycle;
+endtask
+
+// The failed program's status was among those held back and waited at
+// least status_hold cycles, and the seal was commanded only once its
+// retarget had completed
+task automatic check_held(string label, bit [31:0] generation, int seq, int status_hold,
+                          int first_prog, longint unsigned released);
+  int failed;
+  int retarget;
+  int seal;
+  int held;
+  longint unsigned ended;
+
+  failed = -1;
+  retarget = -1;
+  seal = -1;
+  held = 0;
+  for (int index = first_prog; index < progs.size(); index++) begin
+    if (progs[index].cmd_cycle < released && progs[index].done && progs[index].sts_cycle > released)
+      held++;
+    if (!progs[index].magic || progs[index].generation != generation) continue;
+    if (progs[index].ptype == PT_SEAL && seal < 0) seal = index;
+    if (progs[index].ptype != PT_DATA || progs[index].seq != seq) continue;
+    if (progs[index].fail && failed < 0) failed = index;
+    else if (!progs[index].fail && progs[index].done) retarget = index;
+  end
+  if (failed < 0 || retarget < 0 || seal < 0) begin
+    tb_error(
+        $sformatf(
+        "%s: failed program %0d, retarget %0d, seal %0d not all seen", label, failed, retarget, seal
+        ));
+    return;
+  end
+  ended = progs[failed].data_cycle + longint'(flash_prog_time + flash_prog_jitter);
+  $display(
+      "[%0d] %s: %0d statuses held until cycle %0d, the failed one %0d cycles after its program, retarget done in %0d, seal commanded in %0d",
+      cycle, label, held, released, progs[failed].sts_cycle - ended, progs[retarget].sts_cycle,
+      progs[seal].cmd_cycle);
+  if (progs[failed].sts_cycle < released || progs[failed].sts_cycle < ended + status_hold)
+    tb_error(
+        $sformatf(
+        "%s: the failed status was taken in cycle %0d, not held", label, progs[failed].sts_cycle));
+  if (held < 2) tb_error($sformatf("%s: only %0d statuses held back", label, held));
+  if (progs[seal].cmd_cycle <= progs[retarget].sts_cycle)
+    tb_error($sformatf(
+             "%s: seal commanded in cycle %0d, before the retarget completed in %0d",
+             label,
+             progs[seal].cmd_cycle,
+             progs[retarget].sts_cycle
+             ));
+endtask
+
+// Data page seq failed on the last page of its block, and the die went on
+// in its next pool block after the failure
+task automatic check_last_page(string label, bit [31:0] generation, int seq, int first_prog,
+                               scan_block_t blocks[$]);
+  int failed;
+  int after;
+  bit [17:0] next;
+  string where;
+
+  failed = -1;
+  for (int index = first_prog; index < progs.size() && failed < 0; index++) begin
+    if (progs[index].magic && progs[index].generation == generation &&
+        progs[index].ptype == PT_DATA && progs[index].seq == seq && progs[index].fail)
+      failed = index;
+  end
+  if (failed < 0) begin
+    tb_error($sformatf("%s: no failed program of data page %0d", label, seq));
+    return;
+  end
+  where = addr_text(progs[failed].addr);
+  if (progs[failed].addr[8:0] != 9'(pages_per_block - 1))
+    tb_error($sformatf("%s: data page %0d failed at %s, not on the last page of its block", label,
+                       seq, where));
+
+  // programs in the die's next pool block after the failure
+  next = '1;
+  for (int index = 0; index + 1 < blocks.size(); index++)
+    if (progs[failed].addr[26:9] == block_key(blocks[index])) next = block_key(blocks[index+1]);
+  after = 0;
+  for (int index = first_prog; index < progs.size(); index++) begin
+    if (progs[index].addr[26:9] == next && progs[index].cmd_cycle > progs[failed].sts_cycle)
+      after++;
+  end
+  $display("[%0d] %s: data page %0d failed at %s, %0d programs in the next block after it", cycle,
+           label, seq, where, after);
+  if (after == 0)
+    tb_error($sformatf("%s: the die's next pool block took no program after the failure", label));
+endtask
+
+// Data page seq failed on page 0 of its pool block and on every retarget,
+// later data pages were skipped for space, and the seal was placed on a
+// reserve block
+task automatic check_reserve_seal(string label, bit [31:0] generation, int seq, int first_prog,
+                                  scan_block_t blocks[$], scan_block_t reserves[$],
+                                  model_dump dump);
+  int attempts;
+  int seal;
+  int count;
+
+  attempts = 0;
+  seal = -1;
+  for (int index = first_prog; index < progs.size(); index++) begin
+    if (!progs[index].magic || progs[index].generation != generation) continue;
+    if (progs[index].ptype == PT_SEAL && progs[index].done && !progs[index].fail) seal = index;
+    if (progs[index].ptype != PT_DATA || progs[index].seq != seq) continue;
+    if (attempts == 0 && (!in_blocks(progs[index].addr, blocks) || progs[index].addr[8:0] != 0))
+      tb_error($sformatf(
+               "%s: first attempt of data page %0d at %s, not page 0 of a pool block",
+               label,
+               seq,
+               addr_text(
+                   progs[index].addr
+               )
+               ));
+    attempts++;
+  end
+  if (attempts != 4)
+    tb_error($sformatf("%s: data page %0d programmed %0d times, expected 4", label, seq, attempts));
+  if (seal < 0) tb_error($sformatf("%s: no seal placed", label));
+  else if (!in_blocks(progs[seal].addr, reserves))
+    tb_error($sformatf(
+             "%s: seal placed at %s, not on a reserve block", label, addr_text(progs[seal].addr)));
+  else $display("[%0d] %s: seal placed at %s", cycle, label, addr_text(progs[seal].addr));
+  read_event_count(EV_POOL_EXHAUSTED, count);
+  if (!dump.pool_exhausted || count != 1)
+    tb_error($sformatf(
+             "%s: POOL_EXHAUSTED counted %0d times, the model exhausts the pool %0d",
+             label,
+             count,
+             dump.pool_exhausted
+             ));
+endtask
+
+// The seal copy in the manifest marks every entry of data page seq skipped
+task automatic check_seal_skipped(string label, model_dump dump, int seq);
+  bit [31:0] value;
+  beat_t beats[];
+
+  u_apb.read(SCAN_BASE + 16'(4 * (4096 + seq)), value);
+  if (value != 0)
+    tb_error($sformatf("%s: manifest entry %0d reads %h for a page not placed", label, seq, value));
+  u_apb.read(SCAN_BASE + 16'(4 * (4096 + dump.n)), value);
+  store.read(value[26:0], beats);
+  for (int slot = 0; slot < SLOTS; slot++) begin
+    int entry;
+    bit [1:0] code;
+    if (!dump.pages[seq].slot_valid[slot]) continue;
+    entry = dump.pages[seq].entry[slot];
+    code  = payload_word(beats, SEAL_STATUS_FIRST + entry / 32) [2*(entry%32)+:2];
+    if (code != ST_SKIPPED)
+      tb_error($sformatf(
+               "%s: entry %0d of data page %0d has status %0d in the seal at %s",
+               label,
+               entry,
+               seq,
+               code,
+               addr_text(
+                   value[26:0]
+               )
+               ));
+  end
+endtask
+
 task automatic order_run(string label, bit [31:0] generation, int seal_fails, int data_seq,
-                         int data_fails, fail_mode_e data_mode, bit expect_failed);
+                         int data_fails, fail_mode_e data_mode, bit expect_failed,
+                         order_layout_e layout = ORDER_POOL, int status_hold = 0);
   int used[$];
   model_entry_t entries[$];
   model_dump dump;
+  scan_block_t blocks[$];
+  scan_block_t reserves[$];
   bit [26:0] previous[int];
   bit [31:0] value;
+  longint unsigned released;
+  int first_prog;
   int count;
 
   default_config();
   cfg.generation = generation;
+  if (layout == ORDER_ONE_DIE) pages_per_block = 4;
+  if (layout == ORDER_SMALL_POOL) begin
+    pages_per_block = 2;
+    cfg.journal_end = cfg.journal_start;
+    cfg.bitmap_len  = 0;
+  end
   fail_rules.delete();
   if (seal_fails != 0) fail_rules.push_back('{generation, -1, PT_SEAL, seal_fails, FAIL_DAMAGED});
   if (data_fails != 0)
     fail_rules.push_back('{generation, data_seq, PT_DATA, data_fails, data_mode});
-  start_armed();
+  if (layout == ORDER_POOL) begin
+    start_armed();
+  end else begin
+    order_blocks(layout, blocks, reserves);
+    bring_up();
+    write_config();
+    load_order_pool(blocks, reserves);
+    u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
+    wait_sweep();
+    arm();
+  end
   write_entries(40, -1, used);
   u_host.wait_idle();
   u_host.listed(entries);
+  first_prog = progs.size();
   u_pmic.power_fail(2'b01);
+  if (status_hold != 0)
+    hold_statuses(label, generation, data_seq, status_hold, first_prog, released);
   wait_irq(600000);
   u_apb.read(REG_STATUS, value);
   if (value[3:0] != MODE_SEALED || value[9] != expect_failed)
@@ -377,12 +667,24 @@ task automatic order_run(string label, bit [31:0] generation, int seal_fails, in
   end
   fail_rules.delete();
 
+  // the case set up what it meant to
+  if (layout == ORDER_ONE_DIE) check_last_page(label, generation, data_seq, first_prog, blocks);
+  if (layout == ORDER_SMALL_POOL)
+    check_reserve_seal(label, generation, data_seq, first_prog, blocks, reserves, dump);
+  if (status_hold != 0) check_held(label, generation, data_seq, status_hold, first_prog, released);
+
   scan.delete();
   preload_previous(generation - 1, scan, previous);
-  pool_scan(scan);
+  if (layout == ORDER_POOL) begin
+    pool_scan(scan);
+  end else begin
+    foreach (blocks[index]) scan.push_back(blocks[index]);
+    foreach (reserves[index]) scan.push_back(reserves[index]);
+  end
   restart_for_resume(scan);
   resume_and_check(scan, 1);
   u_apb.expect_read(REG_RESUME_GENERATION, expect_failed ? generation - 1 : generation);
+  if (layout == ORDER_SMALL_POOL) check_seal_skipped(label, dump, data_seq);
   u_apb.read(REG_RESUME_STATUS, value);
   $display("[%0d] %s: RESUME_STATUS %h", cycle, label, value);
 endtask
@@ -393,6 +695,12 @@ task automatic test_order_cases();
   order_run("seal fails four times", 25, 4, 0, 0, FAIL_ERASED, 1);
   order_run("data page 0 fails and reads erased", 35, 0, 0, 1, FAIL_ERASED, 0);
   order_run("data page 1 fails four times", 45, 0, 1, 4, FAIL_DAMAGED, 0);
+  order_run("data page 3 fails on the last page of its block", 55, 0, 3, 1, FAIL_DAMAGED, 0,
+            ORDER_ONE_DIE);
+  order_run("data page 0 fails four times, seal on a reserve block", 65, 0, 0, 4, FAIL_DAMAGED, 0,
+            ORDER_SMALL_POOL);
+  order_run("data page 6 fails under held statuses", 75, 0, 6, 1, FAIL_DAMAGED, 0, ORDER_POOL,
+            20000);
 endtask
 
 // Power cuts: a dump of a few pages over a preloaded generation before it,
