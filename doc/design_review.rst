@@ -121,7 +121,7 @@ Dump and resume
        a preloaded previous generation, across the cores. The full-size dump
        runs once at the target settings.
      - ``power-cut`` (2,000 trials outside ``make test``, all 2,000 agree
-       on the current RTL and testbench) and its 50-trial subset
+       on the release RTL and testbench) and its 50-trial subset
        ``power_cut_short`` in ``make test``
      - passes
    * - 12

@@ -214,9 +214,11 @@ Running it
 ``cc -O2 -mcx16``, runs it and then runs the five variants. Output goes to
 ``$(BUILD)/model/``.
 
+The figures are from one ``make model`` run:
+
 ==================== =================== =====================
 Run                  States              Time (two threads)
 ==================== =================== =====================
-design               1,187,030           about 40 s
-variants 1 to 5      103 to 517,493      under 25 s each
+design               1,187,030           34 s
+variants 1 to 5      84 to 541,130       15 s or less each
 ==================== =================== =====================

@@ -20,12 +20,9 @@ smaller ones stay in flops. Lint, elab and simulation never see the macros.
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.
 
-The figures below come from a ``make synth`` run on the RTL of this commit
-(the RTL since the change to ``psb_fq_route`` and ``psb_fq_read`` that takes
-the reset port off the long paths to the flash queue's outputs), which took
-15.0 minutes (Yosys 13.4 minutes on one core at a peak of 1.3 GB) beside two
-layout runs. The run before that change gave 391,284 cells and the same
-slacks except the worst output path (+1,012.1 ps to ``o_fw_tdata[782]``).
+The figures below come from a ``make synth`` run on the release RTL, which
+took 15.0 minutes (Yosys 13.4 minutes on one core at a peak of 1.3 GB) beside
+two layout runs.
 
 ======================== ======================== ==============================================
 Figure                   Target                   Measured

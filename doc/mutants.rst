@@ -185,12 +185,11 @@ with its reason.
 Results
 -------
 
-The last full run was the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the RTL of this commit, with two jobs on a shared host. It
-took 1,091 s, the two top-level copies included. All 26
-rows that run were killed, m03 and m34 are equivalent and m28 and m33 are
-waived. Row m09 left the table before that run, when its line went with the
-pass 2 read rework, and m34 was drawn in its place.
+The figures come from the ``make mutants`` stage of a clean-clone
+``.ci/run`` on the release RTL, with two jobs on two cores. It took 898 s,
+the two top-level copies included. All 26 rows that run were killed, m03
+and m34 are equivalent and m28 and m33 are waived. Row m09 left the table
+when its line was removed from the RTL, and m34 was drawn in its place.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -207,7 +206,10 @@ one line changed) the reads after the stalls went 0 0 0 0 0 0 0 0 1 1 ...,
 and the test failed on all three stalls. It passed on the design, with 16
 alternating reads after each stall, so it is m12's test now.
 
-In the table, ``Line`` is where the script finds the line today.
+In the table, ``Line`` is the line the row was drawn on. Where edits above
+it have moved the text, the script finds the one line that holds it (m11 is
+at line 209 of ``psb_fq_read.sv`` and m34 at line 123 of
+``psb_resume_fetch.sv`` in the release RTL).
 
 ===== ======= ======================== ===== ======== ==================== ===================
 Row   Unit    File                     Line  Kind     Test                 Result
@@ -287,13 +289,12 @@ at 0.
 
 Row m03 turns the clamp of ``PAGES_PER_BLOCK`` to the scan's block size from
 ``>`` into ``>=``. Both forms give the block size when the two are equal, so
-the change cannot be seen. eqy proved the mutant equal to
-``psb_resume_scan`` at its default parameters (8 channels, 4 dies), with the
-``sat`` strategy on all 1,559 partitions of the current RTL (about 7
-minutes). The clamp does not depend on either
-parameter. To repeat the proof, copy ``rtl/`` into ``gold/`` and ``gate/``,
-apply the row to ``gate/psb_resume_scan.sv`` and run ``eqy -f
-dv/mutants/m03.eqy`` in that folder.
+the change cannot be seen. ``make mutant-m03-proof`` copies ``rtl/`` twice,
+applies the row to one copy with ``dv/mutants/apply_row.py`` and runs
+``dv/mutants/m03.eqy``, which compares ``psb_resume_scan`` at its default
+parameters (8 channels, 4 dies) with the ``sat`` strategy. On the release
+RTL it proved all 1,565 partitions equivalent in 117 s. The clamp does not
+depend on either parameter.
 
 Row m34 changes the head of the loop in ``psb_resume_fetch`` that picks the
 first waiting page and the first free slot, so that slot 0 is never the
@@ -344,23 +345,22 @@ renumbering carries itself from one cycle to the next. The ``large_pdr`` and
 ``small_pdr`` tasks drop the state assertion and leave ``abc pdr`` only the
 port check and the starting assumption, so it has to find an invariant of its
 own. All four passed, unbounded, in one ``make mutant-m34-proof`` on the
-RTL of this commit, in which each decoder of ``psb_resume_fetch`` keeps the
-channel of its open page read (``open_chan_r``, compared equal in both
-copies) and the slots no longer carry a streaming bit (6 minutes in all, on
-a shared machine):
+release RTL, in which each decoder of ``psb_resume_fetch`` keeps the channel
+of its open page read (``open_chan_r``, compared equal in both copies), in
+about 2 minutes:
 
 ============= ======== ================ ====== =========
 Task          Decoders Engine           Result Wall time
 ============= ======== ================ ====== =========
-``large``     2        smtbmc yices     PASS   91 s
-``small``     1        smtbmc yices     PASS   55 s
-``large_pdr`` 2        abc pdr          PASS   147 s
-``small_pdr`` 1        abc pdr          PASS   46 s
+``large``     2        smtbmc yices     PASS   15 s
+``small``     1        smtbmc yices     PASS   12 s
+``large_pdr`` 2        abc pdr          PASS   62 s
+``small_pdr`` 1        abc pdr          PASS   33 s
 ============= ======== ================ ====== =========
 
-In the run before that change, peak memory was about 110 MB, and as a check
-of the miter we took the fault back out of the mutant copy by hand and kept
-the renumbering. A 6-step BMC of that
+On an earlier RTL of ``psb_resume_fetch``, peak memory was about 110 MB, and as a
+check of the miter we took the fault back out of the mutant copy by hand and
+kept the renumbering. A 6-step BMC of that
 setup failed at step 1 on both the state and the port assertions, and pdr on
 the small build failed at step 1 on the port assertion, so the starting
 assumption leaves room for the checks to fail. To repeat the proof,
@@ -397,7 +397,7 @@ use, behaves as if it read 0, so the count does not change. On the m33 build
 ``top-log_cases`` (whose model drops 7 entries), ``top-log_dump`` and
 ``top-log_irq`` all passed, as on the clean build, and Verilator's lint run
 on ``psb_regs_log`` gives no warning for the select. No equivalence check
-was run on this row. No waivers are left.
+was run on this row. Both allowed waivers are used.
 
 Continuous integration
 ----------------------

@@ -122,8 +122,9 @@ status is accepted. The dies together take 64 pages of 17,056 bytes every
 The target is a seal within 2.6 million cycles of the qualified fault. The
 dump was sealed after 2,499,114 cycles, with 2,189 pages (2,048 data, 128
 journal, 4 bitmap, 8 tag), all matching the model. The figure comes from one
-run of ``measure-dump`` (seed 33), not from a CI run. The target runs
-outside ``make test``, and the run took 87 s on the RTL of this commit.
+run of ``measure-dump`` (seed 33) on the release RTL, not from a CI run. The
+target runs outside ``make test``, and the run took 132 s with the testbench
+built without coverage.
 
 Phase budgets
 -------------
@@ -382,26 +383,25 @@ Every page programmed before the cut is compared with the model, in trials
 with program failures too. The target is a resume that agrees with the
 model at 1,990 of 2,000 points.
 
-All 2,000 of 2,000 agreed. The trials took 931 s in two simulator runs of
-1,000 trials on seeds 40 and 41, with ``POWER_CUT_JOBS=2`` on two cores, on
-the current RTL and testbench with the coverage build of ``make test``. The
-runs split the trials differently from earlier runs, and the models now
-draw from streams of their own, so the trials differ from theirs.
-``top-power_cut_short`` agrees at 50 of 50.
+All 2,000 of 2,000 agreed. The trials took 616 s in three simulator runs
+(trials 0 to 665, 666 to 1,331 and 1,332 to 1,999 on seeds 40, 41 and 42),
+as ``make power-cut`` runs them by default, with the testbench built without
+coverage (``TOP_COVERAGE=0``). ``top-power_cut_short`` agrees at 50 of 50 in
+``make test``.
 
-Of the trials, 667 were repeat dumps (332 from SEALED, 335 from IDLE). Their
-first dump was left incomplete by a failed seal in 220, by a page not placed
-in 207, and otherwise by an energy cut. The setups counted 291 energy cuts
-and 457 poisoned entries. Program failures hit the pages of these types in
+Of the trials, 667 were repeat dumps (322 from SEALED, 345 from IDLE). Their
+first dump was left incomplete by a failed seal in 216, by a page not placed
+in 218, and otherwise by an energy cut. The setups counted 277 energy cuts
+and 455 poisoned entries. Program failures hit the pages of these types in
 this many trials:
 
 ========= ======== ======= ====== === ====
 Page      Data     Journal Bitmap Tag Seal
 ========= ======== ======= ====== === ====
-Trials    103      81      81     175 372
+Trials    116      82      74     177 358
 ========= ======== ======= ====== === ====
 
-In 1 of those trials a page was not placed before a seal that reached flash.
+In 2 of those trials a page was not placed before a seal that reached flash.
 
 A cut can fall in more than one place, for example in one page's transfer
 while another page programs. The cuts fell as follows. The count of the
@@ -410,22 +410,22 @@ repeat dumps lists no cut between pages.
 =========================== ============== ============
 Where the cut fell          Ordinary dumps Repeat dumps
 =========================== ============== ============
-Data page transfer          220            49
-Journal page transfer       104            45
-Bitmap page transfer        92             52
-Tag page transfer           398            213
-Seal page transfer          207            129
-Data page program           50             10
-Journal page program        16             12
-Bitmap page program         16             14
-Tag page program            83             33
-Seal page program           41             34
-With a retarget pending     123            56
-Between seal copies         49             45
-Between pages               4
-Before the first page       19             16
-After the seal              192            106
-After a seal that failed    15             4
+Data page transfer          226            54
+Journal page transfer       93             54
+Bitmap page transfer        78             59
+Tag page transfer           391            201
+Seal page transfer          208            133
+Data page program           49             11
+Journal page program        14             9
+Bitmap page program         22             17
+Tag page program            85             41
+Seal page program           49             36
+With a retarget pending     103            63
+Between seal copies         46             44
+Between pages               2
+Before the first page       20             9
+After the seal              208            99
+After a seal that failed    11             3
 =========================== ============== ============
 
 Health test and event log
