@@ -2,11 +2,11 @@
 """Write the copies of psb_resume_fetch and psb_fifo that the m34 proof reads."""
 
 import argparse
-import csv
 from pathlib import Path
 
+from apply_row import mutate, table_row
+
 ROOT = Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "dv/mutants/mutants.tsv"
 
 FIFO_PORTS = """\
     output logic [COUNT_W-1:0] o_count,
@@ -74,15 +74,6 @@ def replace_once(text, old, new, name):
     return text.replace(old, new)
 
 
-def row_m34():
-    with open(TABLE, newline="") as table:
-        rows = [r for r in csv.reader(table, delimiter="\t") if r and not r[0].startswith("#")]
-    for row in rows:
-        if row[0] == "m34":
-            return row[2], int(row[3]), row[5], row[6]
-    raise SystemExit("m34_copies: row m34 not in the mutation table")
-
-
 def expose_fetch(text):
     text = replace_once(text, "    output logic        [      4:0] o_chunk_fails\n);\n", FETCH_PORTS,
                         "fetch port list end")
@@ -106,19 +97,11 @@ def main():
     (args.out / "psb_resume_fetch.sv").write_text(expose_fetch(design))
 
     # The row is applied on its own line only, as the mutation runner does.
-    file, line, old, new = row_m34()
+    file, line, old, new = table_row("m34")
     if file != "psb_resume_fetch.sv":
         raise SystemExit(f"m34_copies: row m34 is on {file}")
-    # The row's line, or else the one line that holds its text, as the
-    # mutation runner finds it after edits above the line
-    lines = design.splitlines(keepends=True)
-    if lines[line - 1].strip() != old:
-        hits = [number for number, text in enumerate(lines, 1) if text.strip() == old]
-        if len(hits) != 1:
-            raise SystemExit(f"m34_copies: {len(hits)} lines of {file} hold the row's text")
-        line = hits[0]
-    lines[line - 1] = lines[line - 1].replace(old, new)
-    mutant = replace_once("".join(lines), "module psb_resume_fetch\n", "module psb_resume_fetch_m34\n",
+    mutated, _ = mutate(design, line, old, new)
+    mutant = replace_once(mutated, "module psb_resume_fetch\n", "module psb_resume_fetch_m34\n",
                           "module name")
     (args.out / "psb_resume_fetch_m34.sv").write_text(expose_fetch(mutant))
 
