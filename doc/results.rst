@@ -363,11 +363,10 @@ Decoder 1                 105 page reads, busy 4.9%        30 page reads
 
 At 40 cycles pass 2 takes 0.99 times one decoder's input time of 9,329,632
 cycles, so it runs at the speed of one decoder. At 8,000 cycles the flash
-reads set the pace. Both targets run outside ``make test``, on seed 33.
-``measure-resume-fast`` took 375 s on the RTL of this commit.
-``measure-resume-slc`` was rerun on the RTL of this commit with the same
-figures, in 82 minutes including the build of the coverage model, on a
-shared machine.
+reads set the pace. Both targets run outside ``make test``, on seed 33, and
+were run on the release RTL with the testbench built without coverage.
+``measure-resume-fast`` took 557 s and ``measure-resume-slc`` 2,728 s on a
+loaded machine.
 
 Power-cut trials
 ----------------
@@ -454,29 +453,31 @@ CI time
 -------
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
-minutes on two cores and 30 minutes on eight. The latest run, on the current
-RTL and testbench, used six jobs (``CI_JOBS=6``) on an eight-core machine
-that was also running one layout, and passed in 28 min 28 s and about 6,280
-CPU seconds. The two-core figure comes from the RTL before the change to the
-reset paths of ``psb_fq_read`` and ``psb_fq_route`` (``taskset -c 0,1``,
-two jobs, with two layout runs on the other six cores), and two cores have
-not been measured since. Neither run was on an idle machine.
+minutes on two cores and 30 minutes on eight. Both runs below were on the
+release RTL. The eight-core run had the machine to itself apart from one
+simulation of ``measure-resume-slc``. The two-core run (``taskset -c 0,1``,
+two jobs) shared the machine with a layout run and the other measurements on
+the remaining six cores, and it was made on the testbench before the last
+three ``order_cases`` dumps were added (about 10 s of simulation).
 
-=============== ========================= ===================
-Stage           Two cores, earlier RTL    Six jobs, current
-=============== ========================= ===================
-lint and elab   43 s                      25 s
-test            2,787 s                   1,171 s
-coverage        3 s                       2 s
-formal          151 s                     87 s
-mutants         1,091 s                   423 s
-total           67 min 57 s               28 min 28 s
-=============== ========================= ===================
+=============== ================= ===================
+Stage           Two cores         Eight cores
+=============== ================= ===================
+lint and elab   39 s              25 s
+test            2,347 s           1,060 s
+coverage        2 s               3 s
+formal          118 s             71 s
+mutants         898 s             272 s
+total           56 min 45 s       23 min 53 s
+=============== ================= ===================
 
-Both runs gave lines 99.3% and branches 98.3%, with 13 of 13 cover
-properties hit, and 26 mutants killed, 2 equivalent and 2 waived. The
-figures of ``doc/coverage.rst`` and ``doc/mutants.rst`` come from the
-two-core run.
+The totals include the tool checks and the galois install. The eight-core run
+used 5,897 CPU seconds in its stages. Both runs gave lines 99.3%, 13 of 13
+cover properties hit, and 26 mutants killed, 2 equivalent and 2 waived.
+Branches were 98.3% on two cores and 98.4% on eight, where the added
+``order_cases`` dumps reach two more branch arms. The figures of
+``doc/coverage.rst`` come from the eight-core run and those of
+``doc/mutants.rst`` from the two-core run.
 
 Other results
 -------------
