@@ -7,6 +7,9 @@ the channels, and seals a generation-numbered checkpoint. At the next power-up
 it scans the dump, picks the newest complete generation and hands firmware a
 manifest.
 
+This is release 1.0. The measured results, the layout table and the CI times
+below come from runs on its RTL, each named by its make target.
+
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
                                           │  ▲ │
@@ -25,24 +28,28 @@ manifest.
 
 | Feature | Where |
 |---|---|
-| Two-flop synchronized power-good lines, fault and debounce windows qualified on W+1 samples, power returns (bounce) | `psb_pwrmon` |
-| Median-of-five and IIR voltage filter, fixed-point energy estimate above dropout, stale detection | `psb_pwrmon` |
-| Phase sequencer FENCE, SHED, QUIESCE, DRAIN, JOURNAL, SEAL with per-phase budgets and commit-once | `psb_seq` |
-| Energy rule per entry with a budget loaded once and in-flight energy tracking | `psb_seq_energy` |
-| Admission fence within 3 cycles of the qualified fault, 1,024-tag tracker | `psb_fence` |
-| Per-class age-ordered doubly linked lists, acknowledgment stamps, drain walker | `psb_wcq` |
-| AXI4 read engine with 8 KiB per lane, reserved 1 KiB bursts, journal ring and bitmap addressing, poison | `psb_rdma` |
-| CRC-32C and 64-bit parallel BCH encoder (GF(2^14), t = 16), 2,132-beat pages back to back | `psb_bchenc` |
-| Round-robin striping over channels and dies, in-flight table, retargets, reserve blocks, resume reads | `psb_fq` |
-| Data, journal, bitmap and seal pages, 3-bit entry status, seal built only when nothing is outstanding | `psb_ckpt` |
-| Odd syndromes by Horner's rule (even ones squared), inversionless Berlekamp-Massey failing when deg Λ differs from the register length, 32-parallel Chien search skipped for a zero locator and failing when its root count differs from deg Λ, three chunk buffers | `psb_bchdec` |
-| Two-pass resume scan with seal copies, fallback and manifest, pass 2 page reads on both decoders at once with trailer reads between their codewords | `psb_resume`, `psb_fq_read` |
-| Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, room and link limits | `psb_seq_chain`, `psb_ckpt_chain` |
+| Two-flop synchronizers on the power-good lines, programmable glitch (fault) and debounce windows qualified on W + 1 samples, supply bounce (power returns) | `psb_pwrmon` |
+| Median-of-five and first-order IIR voltage filter, fixed-point energy estimate above regulator dropout, stale-sample detection | `psb_pwrmon` |
+| Periodic capacitor health test: load pulse on `o_cap_load`, readings from the median filter, capacitance by a restoring divider, discard and alarm rules | `psb_pwrmon_health` |
+| Phase sequencer FENCE, SHED, QUIESCE, DRAIN, JOURNAL, SEAL with a cycle budget per phase and commit-once | `psb_seq` |
+| Energy check before every entry, and so before each class, against a budget loaded once, with in-flight energy tracked | `psb_seq_energy` |
+| Admission fence within 3 cycles of the qualified fault, 1,024-tag in-flight tracker | `psb_fence` |
+| Per-class age-ordered doubly linked lists kept current in normal operation, including entries mid-flush at the fault, drain walker | `psb_wcq` |
+| AXI4 read engine for cache pages, the L2P journal tail ring and the dirty-segment bitmap, up to 16 reads outstanding, DRAM errors poison the entry | `psb_rdma` |
+| 64-bit parallel BCH encoder (GF(2^14), t = 16, 224 parity bits per 1,024-byte chunk), 16 chunks, header and CRC-32C per SLC page, 2,132-beat pages back to back | `psb_bchenc` |
+| Striping over channels and dies from the firmware's pool of pre-erased SLC blocks, in-flight table, failed programs moved to a spare block, reserve blocks | `psb_fq` |
+| Data, journal, bitmap, tag and seal pages, a 2-bit status (persisted, skipped for energy, poisoned) for every acknowledged entry in the seal, which is built only when every page it lists has completed | `psb_ckpt` |
+| 32-bit parallel odd syndromes by Horner's rule (even ones squared), inversionless Berlekamp-Massey failing when deg Λ differs from the register length, 32-parallel Chien search skipped when every syndrome is zero and failing when its root count differs from deg Λ, three chunk buffers | `psb_bchdec` |
+| Two-pass resume scan rejecting erased and torn pages, out-of-range headers, stale generations in reused blocks and conflicting duplicates, every loop bounded | `psb_resume` |
+| Seal copies, fall-back by one generation, manifest for firmware, newest generation seen in `RESUME_NEWEST`, pass 2 page reads on both decoders at once | `psb_resume`, `psb_fq_read` |
+| Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, resume through the links | `psb_seq_chain`, `psb_ckpt_chain`, `psb_resume` |
 | Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
-| Resume through the chain's links, fall-back by one generation, newest generation seen in `RESUME_NEWEST` | `psb_resume` |
-| APB4 registers with range checks, pool and scan windows, events and interrupts | `psb_regs` |
-| Capacitor health test: load pulse on `o_cap_load`, readings from the median filter, restoring divider, discard and alarm rules | `psb_pwrmon_health` |
+| APB4 registers with range checks that refuse an empty block pool or a zero window, pool and scan windows, events and interrupts | `psb_regs` |
 | Event log of 64 entries with mode, timestamp and argument, counted drops, an interrupt from every listed event | `psb_regs_log` |
+
+Not in this release: cross-die XOR parity over the dump area, read retry
+with shifted read levels, AES-XTS encryption of the dumped data, background
+L2P checkpointing and per-namespace energy budgets.
 
 The specification is `doc/interface.rst` with `doc/registers.rst`. The
 review cases and their tests are in `doc/design_review.rst`. The firmware
@@ -60,35 +67,56 @@ header is `sw/psb_regs.h`.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, Python 3 with
-galois 0.4.12 and, for `make model`, rumur. `.ci/run` checks for them and
-installs galois.
+Each build is read through its file list, `rtl/psb_small.f` or
+`rtl/psb_large.f`, with `psb_top_small` or `psb_top_large` as its top. With
+`PSB_FAKERAM` defined the RAM wrappers map to the ASAP7 fakeram macros, as in
+`make synth` and `make pnr`.
+
+| Tool | Used by |
+|---|---|
+| Verilator 5.052 with `verilator_coverage` | `lint`, `test`, `coverage`, `mutants`, `netlist-test` |
+| slang 11, Yosys 0.69 with `read_slang` | `lint`, `elab` |
+| Verible (`verible-verilog-format`) | `lint` |
+| Python 3 with galois 0.4.12 (`python3 -m pip install galois==0.4.12`) | `test` (BCH vectors), `mutants` |
+| SymbiYosys with yices, eqy | `formal`, `mutant-m34-proof`, `mutant-m03-proof` |
+| rumur and an x86-64 C compiler | `model` |
+| Icarus Verilog 13 | `netlist-xstart` |
+| OpenROAD flow scripts (26Q2) in `FLOW_HOME`, default `/opt/orfs/flow` | `synth`, `pnr`, `netlist-test`, `netlist-xstart` |
 
 ```
-make lint      # Verilator -Wall and slang on both builds
+make lint      # Verilator -Wall and slang on both builds, Verible format
 make elab      # Yosys elaboration checks on both builds
-make test      # unit and top-level tests
-make model     # Murphi models (outside CI)
-make coverage  # line and branch coverage of the RTL over the top-level tests
+make -j8 test  # unit and top-level tests (TOP_BUILDS_AT_ONCE=1 below 10 GB)
+make coverage  # line and branch coverage, from the data make test leaves
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
-make mutant-m34-proof  # equivalence proof of mutation row m34 (outside CI)
+make model     # Murphi models of the wcq pipeline and the dump order (outside CI)
+make mutant-m03-proof  # eqy proof of mutation row m03 (outside CI, 2 min)
+make mutant-m34-proof  # SymbiYosys proof of mutation row m34 (outside CI, 2 min)
+make measure-dump      # full-size dump of the large build (outside CI, 2 min)
+make measure-resume    # resume of that dump at two read times (outside CI, 55 min)
+make power-cut         # 2,000 power-cut trials (outside CI, 10 min on three cores)
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 make netlist-test    # large_dump on the synthesized netlist in Verilator (outside CI)
 make netlist-xstart  # reset of the synthesized netlist from an all-X start in Icarus (outside CI)
-make pnr       # ASAP7 layout of the large build, block by block (outside CI)
+make pnr UNIT=psb_fq_die  # ASAP7 layout of one block (outside CI)
 ```
 
-CI (`.ci/run`) runs `lint`, `elab`, `test`, `coverage`, `formal` and
-`mutants` in that order, as five stages (`lint` and `elab` share one), the
-last with the mutation rows of every unit (`doc/mutants.rst`). It takes its
-job count from `nproc` (`CI_JOBS` overrides it), prints the wall time and the
-CPU time of each stage, and stops at the first stage that fails. `make
+CI (`.ci/run`) installs what it is missing of make, Python and gcc with
+`apt-get`, checks for the other tools, installs galois, and runs `lint`,
+`elab`, `test`, `coverage`, `formal` and `mutants` in that order, as five
+stages (`lint` and `elab` share one). It takes its job count from `nproc`
+(`CI_JOBS` overrides it) and builds the two top-level testbenches one at a
+time below 10 GB of memory (`CI_TOP_BUILDS` overrides it). It prints the wall
+and CPU time of each stage and stops at the first stage that fails. `make
 coverage` only merges the data that the top-level tests of `make test` leave,
-so it must follow `make test` (`doc/coverage.rst`). The full-size dump
-(`measure-dump`) and its resume (`measure-resume`), the power-cut trials
-(`power-cut`), `make model`, `make synth`, `make pnr` and the gate-level runs
-(`doc/gate_level.rst`) run outside CI because of their run time.
+so it must follow `make test` (`doc/coverage.rst`).
+
+`make pnr` without `UNIT` lays out every block in the order of
+`syn/blocks.mk`, which takes many hours and up to 18 GB of memory a block. A
+block that holds other blocks as macros (`psb_bchdec`, `psb_fq`) needs their
+runs in the same build folder first. The target fails while a block does not
+pass, so it fails on the two blocks in the known issues.
 
 ## Measured results
 
@@ -126,32 +154,29 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants and the DRAM lane turn at small sizes](doc/formal.rst#results) | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.3% | `make coverage` |
-| [Mutation check, 30 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 and m34 equivalent, m28 and m33 waived, none survived | `mutants`, `mutant-m34-proof` (outside CI) |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.4% | `make coverage` |
+| [Mutation check, 30 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 and m34 equivalent, m28 and m33 waived, none survived | `mutants`, `mutant-m03-proof` and `mutant-m34-proof` (outside CI) |
+| [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 398,639 cells, 119 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 28 min 28 s with six jobs on eight cores beside a layout run; 67 min 57 s on two cores on the RTL before the last `psb_fq` change | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 56 min 45 s on two cores, 23 min 53 s on eight | `.ci/run` |
 
 ## Layout
 
 `make pnr` lays out the large build on ASAP7 block by block with the stock
 OpenROAD flow, from the `syn/config.mk` and `syn/constraint.sdc` of `make
-synth`, and checks every block with `syn/pnr_check.py` (`make pnr
-UNIT=psb_fq_die` for one block, `make pnr-check` for the check alone). A
+synth`, and checks each block with `syn/pnr_check.py` (`make pnr-check`). A
 block passes when every net is routed, the router leaves no DRC violation,
-and no setup or hold slack is negative at the slow (WC) and fast (BC)
-corners at 320 MHz, with the unit ports timed against the insertion delays
-of the block's own routed tree at each corner. That is the "Own latency"
-column. The WC and BC columns are the slacks against the unit clock of the
-run, which repair aimed at, and do not decide. The flow moves the unit
-clock to the tree it has built, after clock tree synthesis and again after
-global routing, and the rows of the four decoder blocks, `psb_fq_done`,
-`psb_fq_small` and `psb_resume` come from runs with those updates. The decoder and the flash
-queue are laid out as their large submodules and then as the rest of the
-unit with those as macros. The method, the port constraints and the history
-of each block are in `doc/layout.rst`. Slacks are in picoseconds.
+and no setup or hold slack is negative at the slow (WC) and fast (BC) corners
+at 320 MHz, with the ports timed against the insertion delays of the block's
+own routed tree (the "Own latency" column gives the worst slack there). The
+WC and BC columns are the slacks against the unit clock that repair aimed at
+and do not decide. The decoder and the flash queue are past 40,000 cells, so
+they are laid out as their large submodules and then as the rest of the unit
+with those as macros. `doc/layout.rst` gives the method, the port constraints
+and each block's runs. Slacks are in picoseconds.
 
 | Block (`make pnr UNIT=...`) | Parameters | Cells, `make synth` | Cells, layout | Macros | Core area (µm²) | Utilization | WC setup | WC hold | BC setup | BC hold | Own latency | Unrouted nets | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -162,7 +187,7 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic | 2,048 | 3, and the three blocks above | 63,825 | 58% | +330.6 | +46.0 | +468.4 | +3.0 | +36.6 | 0 | 0 | pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 44,767 | 14, and the two blocks above | | | | | | | | | | not routed, stopped in global routing with congestion |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 45,306 | 14, and the two blocks above | 65,000 | 39% at the start | | | | | | | | not routed, stopped in clock tree synthesis with hold 21.0 ps short |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 42,906 | 12 | 21,273 | 45% | +356.6 | +83.8 | +532.3 | -23.6 | +14.1 | 0 | 0 | pass |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,869 | 35,653 | 15 | 29,963 | 42% | +203.8 | +67.5 | +459.1 | -45.6 | +35.5 | 0 | 0 | pass |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
@@ -178,8 +203,8 @@ of each block are in `doc/layout.rst`. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of the large build's `psb_fq` | not routed in six runs. With the macros placed by hand on 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros, and 1,075 outputs missed setup from `i_rst_n`, an RTL fault since fixed and not yet laid out. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
+| Layout of the large build's `psb_fq` | not routed in seven runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On 270 by 260 µm (the run on this RTL) the tree spreads over 210 ps, and hold repair stops 21.0 ps short at `o_fw_tvalid[9]` with 12 hold buffers it cannot place. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, so pass 2 over such a dump runs at about the speed of one decoder (`doc/results.rst`, case 37 of `doc/design_review.rst`) |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
-| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`) |
+| `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`). `make test` runs the test and reports the failure without failing |
