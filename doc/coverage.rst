@@ -90,54 +90,86 @@ excluded. They stay in the figures as uncovered code.
 Result
 ------
 
-The ``make coverage`` run that followed ``make test`` in the CI stages on the
-RTL of this commit:
+The figures come from the ``make coverage`` stage of a clean-clone
+``.ci/run`` on the release RTL, with an empty HOME and eight jobs:
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.3%    4,005 of 4,033
-Branches     at least 90%   98.3%    1,331 of 1,354
+Lines        at least 90%   99.3%    4,003 of 4,031
+Branches     at least 90%   98.4%    1,333 of 1,354
 Cover props  listed only    13 of 13 each hit at least 20 times
 ============ ============== ======== ===========
 
 Every one of the 75 test targets that ``make test`` requires to pass did so,
-and ``make coverage`` merged their 77 files in 2 s. The run was a clean
-clone of the RTL of this commit with an empty HOME, on two cores. The
-earlier flow, which built separate coverage testbenches and ran every test a
-second time on them, gave the same figures as the merged flow on the RTL
-before the phase budget, range check and pass 2 work. ``make coverage``
-writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
+and ``make coverage`` merged their 77 files in 3 s. ``make coverage`` writes
+the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
-* ``psb_ckpt_journal``: the journal cut while the journal reader is
-  advancing is reached only by ``top-budget_journal_issue``, which searches
-  for the JOURNAL budget that expires in the cycle a journal page would be
-  issued. ``top-budget_journal_read`` and ``top-large_budget_journal_read``
-  let the budget expire while a journal page is being read from DRAM, which
-  does not reach it.
-* ``psb_resume_scan``: a pass 1 that finds no valid generation, a scan list
-  entry naming a channel or die the build lacks, a trailer with a bad header,
-  a wait for the list grant, and the clamp of ``PAGES_PER_BLOCK``, which the
-  write check now keeps from being reached.
-* ``psb_resume_check``: the chain link checks that reject a bad link count
-  or a bad link (lines 347 and 350), and the two early returns of the beat
-  mask function (lines 109 and 110).
-* ``psb_resume_newest``: a seal page that is the first page seen of a newer
-  generation (lines 81 to 83).
-* ``psb_fq_pool`` and ``psb_fq_die``: a pool count written above the list
-  size, a read of the reserve window, a program failure on a die that is
-  already refilling or at page 0, a refill fetch that is not accepted at once, and
-  the free page figure saturating at its maximum.
-* ``psb_fq_place``: no top-level test makes the last check of a program
-  fail in ``D_WRITE`` (line 374) or finds the read already done in
-  ``D_READ`` (line 328).
-* ``psb_fq_done``: ``C_SEND`` (its ``default`` item) never waits for the
-  previous completion to leave.
-* ``psb_regs_cfg``, ``psb_regs_log`` and ``psb_resume_result``: the
-  saturating arm of their helper functions.
-* ``psb_wcq``: the age order of the insert and flush buffers when both hold
-  a request (lines 291 to 296), and a ``default`` item of the state write.
-* ``psb_seq`` and ``psb_resume_scan``: ``default`` items of their step and
-  phase ``case`` statements.
+* In ``psb_ckpt_fill``, the arm that drops a held record once it is used
+  while drain is off or the page is closing (lines 122 and 123) is the
+  branch of mutation row m28 (waived, see ``doc/mutants.rst``). A record is
+  only taken while drain is on and before a close begins, and at the top
+  level drain cannot end, nor a close begin, while a record is held.
+* In ``psb_ckpt_journal``, the arm that goes straight to ``RUN_DONE`` after
+  the bitmap when there are no tag pages (line 119) is never taken, because
+  both builds have tag pages. Line 256 makes the whole ring the tail when
+  the end, rounded up to 1 KiB, meets the start, rounded down, although the
+  two pointers differ (a start of 0x600 with an end of 0x200, for example).
+  No top-level test sets the journal pointers that way.
+* In ``psb_fq_pool``, the clamp of a pool count written above the list
+  length (line 153) is not reached, because ``psb_regs`` already refuses
+  such a write to the window. The guard for a short last group of the pool
+  page sum (line 227) is always true, since both builds have a multiple of
+  eight die slots (32 and 64). In ``psb_fq_die``, no top-level test fails a
+  program on a die that is already refilling (line 161), or makes a refill
+  fetch wait because a window access holds the block list RAM in the same
+  cycle (line 171).
+* In ``psb_fq_place``, no top-level test makes a retarget wait in
+  ``D_READ`` because a completion reads the job table in the same cycle
+  (line 328), or makes the die picked in ``D_PICK`` fail the final check in
+  ``D_WRITE`` (line 374).
+* In ``psb_rdma_lane``, the arm for a word that the valid length of a job
+  cuts in the middle (lines 296 and 297) is not reached. Journal pages are
+  planned in 1 KiB units, the write check keeps the bitmap length a
+  multiple of 1 KiB and data, seal and tag pages always carry the full
+  payload, so every job ends on a word boundary.
+* ``psb_pwrmon_health`` (line 161) and ``psb_regs`` (line 497) each have a
+  ``default`` item in a fully decoded case over a two-bit state with four
+  named values.
+* In ``psb_seq``, the ``default`` item of the command case (line 448) is
+  not reached, because ``psb_regs`` refuses a command code above
+  ``CMD_RESUME``. The ``default`` item of the DRAIN step case (line 347) is
+  not reached either, because DRAIN is entered at ``STEP_WALK`` and only
+  moves on through the two named steps after it. No top-level test makes
+  the sequencer wait in ``STEP_QUIESCE_IDLE`` for the fence, the wcq or a
+  pending checkpoint command (line 302), or wait in ``STEP_DRAIN_END`` for
+  the previous checkpoint command to be taken (line 331).
+* ``psb_regs_cfg`` never takes the full-width arm of ``low_mask`` (line
+  128), because every field that calls it is narrower than 32 bits.
+  ``psb_regs_log`` (line 174) and ``psb_resume_result`` (line 41) have a
+  saturating arm in their 16-bit counters, and no top-level test counts up
+  to 65,535.
+* The early returns of ``pool_value_ok`` in ``psb_regs`` (lines 167 and
+  168) and of ``pages_below`` in ``psb_resume_check`` (lines 118 and 119)
+  are counted as never taken, but they do run. Every block list write from
+  the testbench passes line 167, and in the merged data the body of each
+  function is entered more often than the ``else`` of its first ``if`` is
+  taken (16,039,297 against 15,509,533 times for ``pool_value_ok``). These
+  are the only ``if ... return`` statements in the RTL, and Verilator
+  5.052 records no hit for any of them.
+* In ``psb_resume_check``, no top-level test reads a seal copy whose link
+  count is zero or above the number of chain links (line 397), or whose
+  links break the chain rules (line 400).
+* In ``psb_resume_scan``, no top-level test ends pass 1 without a valid
+  generation (lines 287 to 289), makes the scan wait for the list grant
+  (line 313) or gives pass 1 a trailer that decodes but fails its header
+  check (lines 347 and 348). The clamp of ``PAGES_PER_BLOCK`` to 512 pages
+  (line 502) is not reached, because the write check already refuses a
+  larger value.
+* In ``psb_wcq``, no top-level test has the insert and the flush buffer
+  holding a request at the same time, so the age order between them (lines
+  291 to 296) is never set. The ``default`` item of the flush operation
+  case (line 406) is not reached, because the flush port has the type of a
+  three-value enum and the host BFM drives only those values.

@@ -916,9 +916,16 @@ It came out at 302.7 to 513.2 ps at BC and 456.1 to 702.0 ps at WC, a spread
 of 210 ps. Hold repair found 4,781 endpoints short and stopped 21.0 ps short
 at ``o_fw_tvalid[9]`` (RSZ-0064) after inserting 7,970 buffers, and detailed
 placement could not place 12 of them (DPL-0036), so the run stopped in clock
-tree synthesis after 18 minutes. A die between the two sizes trades the
-congestion of the smaller one against the spread of the larger one, and it
-was not tried.
+tree synthesis after 18 minutes.
+
+The eighth run tried a die between the two, 250 by 240 µm (46% at the start,
+with the settings of the seventh run given on the command line). At
+placement 8.2 to 8.4% of the routing tiles were over capacity. The tree came
+out at 284.0 to 460.7 ps at BC and 432.8 to 641.6 ps at WC, a spread of
+177 ps. Repair left setup 1.9 ps short at ``o_fw_tlast[9]`` (RSZ-0062) and
+met the hold margin with 5,968 buffers, but detailed placement could not
+place 6 of them (DPL-0036), so this run too stopped in clock tree synthesis.
+``syn/blocks.mk`` keeps the seventh run's die.
 
 The large build's ``psb_fq`` is not routed (see the README's known issues),
 and the flash queue is laid out whole and flat at the small build's parameters

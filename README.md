@@ -203,7 +203,7 @@ and each block's runs. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of the large build's `psb_fq` | not routed in seven runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On 270 by 260 µm (the run on this RTL) the tree spreads over 210 ps, and hold repair stops 21.0 ps short at `o_fw_tvalid[9]` with 12 hold buffers it cannot place. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
+| Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, so pass 2 over such a dump runs at about the speed of one decoder (`doc/results.rst`, case 37 of `doc/design_review.rst`) |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
