@@ -824,3 +824,157 @@ Budgets and generations
      - top ``budget_return`` (returns one cycle apart around the SHED
        expiry)
      - passes
+
+Resume across all dies
+----------------------
+
+The walk of every die at once replaced the one-read-at-a-time scan of rows
+36 to 43 and 54 to 60. Those rows keep their cases, and their tests check the
+rules that took their place. Rows 61 to 65 come from the plan of the change
+and rows 66 to 74 from a review of the rewritten specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 61
+     - Dies 0 and 2 of channel 3 go idle in one cycle, the channel takes one
+       of their two reads and a fault is qualified. No read is in flight and
+       the decoders are empty, so the stop ends, and the next RESUME's first
+       read of channel 3 takes the other read's 20 beats as its own.
+     - high
+     - From the cycle after the fault pulse fq shows no new command and
+       drops every read it holds and has not shown. The stop ends only when
+       fq holds no read, none is offered, every commanded read has returned
+       its last beat and status and the decoders and checkers are empty.
+     - top ``large_stop_at_take`` (the fault swept over the cycles around a
+       channel taking one of two ready reads, then RESUME at once)
+     - not yet run
+   * - 62
+     - Firmware lists its blocks die by die. Taking entries in list order
+       keeps one die busy at a time, and finding a die's next entry by
+       searching the list is a loop over a RAM.
+     - high
+     - One sweep at RESUME start links each die's entries, and an ended
+       entry hands its die the next one.
+     - top ``large_walk_order`` and ``measure-resume-order`` (scan list die
+       by die and shuffled)
+     - not yet run
+   * - 63
+     - Two passing copies of sequence number s at (9, 4) and (30, 1) give
+       their verdicts in either order, or in consecutive cycles where both
+       would read an empty page table entry.
+     - medium
+     - The page table keeps the scan position of its copy, and every update
+       goes through one read-modify-write path, one verdict at a time, that
+       keeps the lower position.
+     - top ``large_copy_orders`` (both orders and consecutive cycles)
+     - not yet run
+   * - 64
+     - At a read time of 40 cycles, with every slot held and both decoders
+       busy, a trailer verdict makes a page wanted with no place to keep it.
+     - medium
+     - Each die has one fetch slot and one read outstanding, so a wanted page
+       is always the die's next read, and the die reads no further trailer
+       until that page's verdict.
+     - top ``large_slots_throttled`` (read time 40, read beats held back so
+       every die waits with a wanted page)
+     - not yet run
+   * - 65
+     - G's walk ends with page 17 missing while reads of G still wait for
+       verdicts. G - 1's seal check reloads the CRC list under them, or its
+       pass 2 clears the page table under a late write of G.
+     - medium
+     - The fall-back starts only when G's walk has ended and no read of G
+       waits for its verdict.
+     - top ``large_fallback_inflight``
+     - not yet run
+   * - 66
+     - A seal of G fails to program in blocks A, B and C, leaving decodable
+       trailers, and lands in E. With A listed twice the four lowest
+       positions are all failed copies, E is dropped and resume falls back.
+     - medium
+     - The four copies are four different pages. A copy with the address of
+       one already kept only moves it to the lower of the two positions.
+     - top ``large_listed_twice``
+     - not yet run
+   * - 67
+     - A trailer bound to decoder 0, which is in a page's chunk 5, waits 254
+       cycles while decoder 1 has nothing bound, and the two-cycle rule at
+       the ports could not be observed.
+     - medium
+     - A decoder with no read bound is preferred. The port rule gives the
+       wait from the first beat at the channel head to its taking, 394
+       cycles while fewer than ``DECODERS`` reads of its kind are streaming.
+     - the binding monitor of every top-level test
+     - not yet run
+   * - 68
+     - The rule that reads of different dies overlap held for a
+       one-at-a-time scan too, and its read time had no number.
+     - medium
+     - With every R at least 8 × ``CHANNELS`` + 16, some cycle of pass 1 has
+       a read open on every die that holds a walked entry.
+     - top ``large_walk_parallel``, ``small_walk_parallel``
+     - not yet run
+   * - 69
+     - A page read waiting in fq for a status at the fault is still
+       commanded and streamed, adding a read time and a page to the stop.
+     - medium
+     - fq drops every read not shown at the fault, so at most one read
+       command follows the fault pulse.
+     - top ``large_resume_stop``, ``large_stop_at_take``
+     - not yet run
+   * - 70
+     - A stop in pass 1 leaves ``RESUME_NEWEST`` at whatever generation the
+       verdicts so far showed, which depends on timing, and firmware could
+       ARM with a generation below one on flash.
+     - medium
+     - ``RESUME_NEWEST`` is written when pass 1 ends, and a RESUME stopped
+       before that leaves the previous value. The counters and manifest of
+       a stopped scan are stated as not defined.
+     - top ``resume_stop``, ``large_resume_stop``
+     - not yet run
+   * - 71
+     - After a stop with power not qualified good, RESUME is accepted, and
+       no fault can stop that scan because none is qualified until power
+       returns.
+     - low
+     - None in this change. The command rules are those of the release and
+       the case is the same with the one-read-at-a-time scan. It is listed
+       among the known issues.
+     - none
+     - open
+   * - 72
+     - In a chain of three links, pass 1 counts the pages of the oldest link
+       as stale, although the manifest uses them.
+     - low
+     - None. The stale counter belongs to pass 1, which does not know the
+       links, and the specification defines it against G and G - 1.
+     - top ``full_chain`` (counters as the model gives them)
+     - passes
+   * - 73
+     - The Bounds example gave the decoder time of the pages as that of all
+       reads.
+     - low
+     - The figure is named as the pages' share.
+     - none (text)
+     - fixed
+   * - 74
+     - Several points were open: the end of pass 1 with no seal check, when
+       fq frees a die's place, when a decoder can take the next read, one
+       circular pointer or two, and whether discarded beats pass the
+       decoders.
+     - low
+     - Each is stated: pass 1 then ends at ``RESUME_DONE``, a place frees
+       when its command is taken, a decoder takes the next read of a kind
+       from the cycle after the last beat, there is one pointer per kind,
+       and discarded beats pass the decoders.
+     - the bound checks of ``large_walk_bound`` and the rewritten pass 2
+       tests
+     - not yet run

@@ -882,253 +882,269 @@ range and ``SCAN_COUNT``, and issues RESUME in IDLE. The scan reads flash
 through the flash queue and the decoders and ends in IDLE with the result in
 ``RESUME_STATUS`` and the manifest readable through the scan window.
 
+Walk
+~~~~
+
+Both passes walk the scan list die by die, with every die at work at once. A
+die is a channel and a die number, and the entries of one die are taken in
+scan list order, each from page 0 upward, one after the other. Entries of
+different dies are walked side by side. Within an entry the first erased page
+ends the entry, and an entry also ends after its last page
+(``PAGES_PER_BLOCK`` pages).
+
+When RESUME starts, one sweep reads scan list entries 0 to ``SCAN_COUNT`` - 1
+once, in order, one a cycle, and links the entries of each die: a first entry
+for each die and, for each entry, the next entry of the same die. An entry
+that names a channel or die number that the build lacks (channel at or above
+``CHANNELS``, die at or above 4) is left out of every walk, and with
+``PAGES_PER_BLOCK`` of zero every entry is. The links serve both passes of
+both candidates, so no later step searches the list. When an entry ends, its
+die goes on with its next entry, and a die with no next entry is done. A pass
+starts every die at its first entry, and its walk has ended when every die is
+done.
+
+A die has at most one read outstanding in resume, from the request to its
+verdict. The walk of a die is therefore a chain of reads in a fixed order, and
+only the timing of the chains against each other depends on the flash and the
+decoders. A read's identity in resume is its die. Each cycle resume hands at
+most one request to fq. When several dies have a request ready, the order is
+free, and nothing in the results depends on it.
+
 Pass 1
 ~~~~~~
 
-Pass 1 walks the scan list in order and, in each block, pages 0 upward,
-reading only the trailer codeword. A trailer is *erased* when the decoder
-fails and at most 16 of its 1,024 raw message bits are zero. The first erased
-page ends the block. A trailer is rejected and counted when it is
-uncorrectable, when its magic or header CRC is wrong, or when it is out of
-range (sequence number at or above ``MAX_PAGES``, unknown page type, or
-generation outside ``GEN_MIN`` to ``GEN_MAX``). Pass 1 keeps the newest
-accepted generation G and up to four seal-copy addresses, in scan order, for
-G and for G - 1. Accepted trailers of any other generation are counted as
-stale. The newest accepted generation is shown in ``RESUME_NEWEST``, so
-firmware can pick a larger one for its next ARM. Pass 2 counts no stale
-page.
+Pass 1 reads only the trailer codeword of each page it walks. A trailer is
+*erased* when the decoder fails and at most 16 of its 1,024 raw message bits
+are zero. An erased trailer ends its entry. A trailer is rejected and counted
+when it is uncorrectable, when its magic or header CRC is wrong, or when it
+is out of range (sequence number at or above ``MAX_PAGES``, unknown page
+type, or generation outside ``GEN_MIN`` to ``GEN_MAX``). Every other trailer
+is *accepted*, and the die's walk goes on with the next page after any verdict
+but an erased one.
 
-Seal check and pass 2
-~~~~~~~~~~~~~~~~~~~~~
+The *scan position* of a page read through entry k is the pair (k, page), and
+positions are ordered by entry first, then page. A block listed twice has two
+positions for each page. From the accepted trailers, pass 1 finds the newest
+generation G and keeps the seal copies of G and of G - 1, each as the four
+lowest scan positions among the seal trailers of that generation, with the
+address of each. Verdicts arrive in an order that depends on timing, so the
+copies are inserted in position order as they come, and a copy above four
+lower ones is dropped. A block listed twice gives one seal page two
+positions, and the four copies must be four different pages, so a copy whose
+address equals that of a copy already kept only moves that copy to the lower
+of the two positions. When a newer generation turns up, the copies of the old
+G become those of G - 1 if it is exactly one below the new G, and are cleared
+otherwise.
 
-The candidate is G first. Its seal copies are read in full, in scan order,
-until one passes: every codeword decodes, the header magic and CRC are good,
-the type is seal, the generation is the candidate's, the payload CRC after
-correction equals the header's, and the payload's seal magic, generation and
-N are good, and its links are well formed: L from 1 to 4, link 0 starts at
-0, first sequence numbers strictly increase and stay at or below N,
-generations strictly increase, and link L - 1 has the candidate's
+The newest accepted generation is written to ``RESUME_NEWEST`` when pass 1
+ends, so firmware can pick a larger one for its next ARM. A RESUME stopped
+before the end of its pass 1 leaves the value of the RESUME before it. Accepted trailers whose generation is
+neither G nor G - 1 are counted as stale once pass 1 has ended. Pass 2 counts
+no stale page, and it counts no erased page, rejected trailer or failed seal
+copy either, because pass 1 and the seal check have counted those.
+
+Seal check
+~~~~~~~~~~
+
+The candidate is G first. Its seal copies are read in full, one at a time, in
+position order, until one passes: every codeword decodes, the header magic
+and CRC are good, the type is seal, the generation is the candidate's, the
+payload CRC after correction equals the header's, the payload's seal magic,
+generation and N are good, and its links are well formed: L from 1 to 4,
+link 0 starts at 0, first sequence numbers strictly increase and stay at or
+below N, generations strictly increase, and link L - 1 has the candidate's
 generation. A copy that fails is counted and the next one is tried. The
-passing copy's page CRC list and not-placed bits are loaded.
+passing copy's page CRC list, not-placed bits and links are loaded. The seal
+check starts only once the walk of pass 1 has ended and its last verdict is
+in, and no other read is between its command and its last beat beside a seal
+copy. A status of a read of pass 1, or of the pass 2 before a fall-back, can
+still be due.
 
-Pass 2 clears the page table and walks the scan list again, reading trailers.
-Like pass 1, it ends a block at the first erased page.
-For each accepted trailer that is not a seal, with sequence number s below
-N, whose generation is the one that the candidate's links give for s, whose
-page is not found yet and not flagged not placed, the page is read in full.
-Pages of the chain's earlier links are found this way in the same walk. A
-trailer whose generation does not match its link is skipped like any other
-stale page. If every chunk decodes and the payload
-CRC after correction equals the seal's CRC for s, its address is recorded.
-Otherwise the copy is counted as a conflicting duplicate and never used.
-Later copies of a page already found are ignored. The candidate is good when
-every page below N is found or flagged not placed.
+Pass 2
+~~~~~~
 
-The walk does not wait for a full read. Each page it wants takes the
-lowest-numbered free one of eight fetch slots (0 to 7), from the trailer
-verdict that made it wanted until the verdict of its own full read, and the
-walk goes on reading trailers, so the verdicts of full reads can come back out
-of scan order. A slot freed by a verdict can be taken again from the next
-cycle. Every slot is free after a reset, and every RESUME and every pass 2
-starts with all eight free, because neither a scan nor a pass 2 ends while a
-slot is held. The walk waits only when all eight slots are held, or when it
-reaches a copy of a page whose earlier copy still holds a slot. It then waits
-for that verdict and looks the page up again. The copy recorded is therefore
-always the first one in scan order that passes, and the counters are the same
-as for pages read one at a time. Pass 2 ends once the walk has passed the last
-entry and no slot is held. A slot is freed by the verdict, which does not
-wait for the read's status, so a page read can still be open when pass 2
-ends. A RESUME that ends with a result, like a stop, returns to IDLE only
-once every read commanded has returned its status. The waits of the walk are
-bounded by the eight slots and by the progress of the flash reads.
+Pass 2 clears the page table and walks the scan list again, reading
+trailers, with the same erased rule. A copy is *wanted* when its trailer is
+accepted, it is not a seal, its sequence number s is below N, its generation
+is the one that the candidate's links give for s, and s is not flagged not
+placed. Pages of the chain's earlier links are found this way in the same
+walk. A trailer whose generation does not match its link is skipped like any
+other stale page.
+
+Every wanted copy is read in full (``FOP_READ_PAGE``) as the die's next read,
+so the die reads no further trailer until the verdict of that full read. The
+copy *passes* when every codeword decodes and the payload CRC after
+correction equals the seal's CRC for s. For each s the page table keeps the
+passing copy with the lowest scan position, with its address, page type and
+earlier-link bit. A wanted copy that does not pass is counted as a
+conflicting duplicate, and its uncorrectable chunks are counted too. The
+candidate is good when every page below N has a passing copy or is flagged
+not placed.
+
+Page verdicts arrive in any order, and two of one sequence number can arrive
+in consecutive cycles. Every update of the page table goes through one
+read-modify-write path that compares the scan position of the copy with the
+one stored, so the result is the same in every order. Pass 2 ends once its
+walk has ended and the verdict of every read of the pass is in.
+
+Results do not depend on timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every read that a pass makes, and its verdict, follows from the flash
+contents, the scan list and the candidate alone, so the set of reads of each
+pass is fixed, whatever the order of the verdicts. The chosen generation, the
+seal copy used, the manifest, ``RESUME_NEWEST``, the seal copies tried and
+every counter are functions of those sets. A second copy of a page is read
+in full even when the first one has already passed, because reading it only
+when the first failed would make the duplicate counters depend on which
+verdict came first. Duplicates come from failed programs and from a block
+listed twice, so the extra reads are few.
+
+Fall-back and end
+~~~~~~~~~~~~~~~~~
 
 If no seal copy passes, or a page is missing, resume falls back once to
-G - 1, when it has seal copies. The seal check of G - 1 starts as soon as
-pass 2 of G ends, without waiting for the statuses still due. If that fails
-too, the result is "no valid dump". Every loop is bounded by the scan list
-length, the pages per block, the four seal copies and the two candidates.
+G - 1, when it has seal copies. The fall-back starts only when the walk of G
+has ended and no read of G waits for its verdict, because the seal check of
+G - 1 loads the seal CRC list and its pass 2 clears the page table. Only
+statuses of reads of G can still be due then. If G - 1 fails too, the result
+is "no valid dump". A RESUME that ends with a result returns to IDLE, and
+pulses ``RESUME_DONE``, only once every read it commanded has returned its
+status.
 
-A fault qualified during RESUME stops the scan. No further read is
-requested, and pages not yet picked for a decoder are dropped from the
-slots. Reads that resume has already offered to fq or that fq holds (at most
-one scan read and one page read per decoder) are still commanded and read.
-Their data is discarded. The stop ends, and the mode returns to IDLE with
-the result "stopped", only once fq holds no request and none is offered to
-it, every read commanded has returned its last beat and its status, and the
-decoders and checkers are empty. A later RESUME starts from scratch.
+A fault qualified during RESUME stops the scan. No further request is made,
+and a request already offered to fq stays offered until fq takes it. From the
+cycle after the fault pulse, fq shows no new command and drops every read
+that it holds and has not shown. A command already shown stays until its
+channel takes it, so at most one read command follows the fault pulse. The
+data of every read commanded is taken at the channel ports, passes the
+decoders and is discarded. The stop ends,
+and the mode returns to IDLE with the result "stopped", only once fq holds no
+read (commanded or not) and none is offered to it, every read commanded has
+returned its last beat and its status, and the decoders and checkers are
+empty. So no beat of a stopped scan can reach a later RESUME, which starts
+from scratch. The counters and the manifest of a stopped scan depend on where
+it stopped and are not defined.
 
 Reads and decoders
 ~~~~~~~~~~~~~~~~~~
 
-Resume hands fq its scan reads on one request stream, each request naming
-the decoder that is to decode it, and the page reads of pass 2 on a port of
-each decoder. fq sends a read's data to that decoder and to no other.
+Resume hands fq every read on one request stream. A request carries the
+address and the kind of the read (trailer, seal copy or page), and fq keeps
+it in a table with one place for each die. The place is freed in the cycle
+its command is taken, so fq holds at most one read per die beside the one
+that the die may still have in flight. Resume makes a request only for a die
+with nothing outstanding, so the die's place is always free and fq takes the
+request in the cycle it is offered. A read in the table is commanded once
+its die has no operation in flight and its channel takes a command, so reads
+of different dies go to the channels side by side, on one channel or on
+several. When several reads could be commanded in one cycle the order is
+free. A command that is shown and not taken stays unchanged until its
+channel takes it.
 
-=========== ================================== =================================
-Stream      Reads                              In flight
-=========== ================================== =================================
-scan read   every trailer read of both passes, one at a time. The next is
-            and the seal copies in full        requested after the verdict of
-                                               the last
-page read   pages of pass 2 in full            at most one open per decoder
-=========== ================================== =================================
+Read data on a channel comes back in command order, so a die's data can wait
+behind another die's read on the same channel. A read is bound to a decoder
+when its first beat is at the port with the read at the head of its channel's
+order: a trailer read to a decoder with no trailer read bound, a full read (a
+page or a seal copy) to a decoder with no full read bound. A decoder with no
+read of either kind bound is preferred, and among equals the lowest-numbered
+one takes the read. Where several channels wait for the same kind of decoder,
+the channel after the one bound last for that kind, in circular order, goes
+first. The read keeps its decoder until its last beat has gone in, and the
+decoder can take another read of that kind from the next cycle. A full read waits at the head of its channel only while every
+decoder has a full read bound, and a trailer read only while every decoder has
+a trailer read bound.
 
-A decoder is *free* when it has no page read open and fewer than two page
-reads waiting for their verdicts. Each cycle resume picks at most one page
-for a decoder. The page must hold a slot and not have been picked yet, some
-decoder must be free, no page read may be open on the page's channel, and
-the page's channel must not be the walk's channel. The walk's channel is
-that of the last scan list entry whose block the walk has started, and this
-condition lapses while the walk waits (for a slot, or for the verdict of an
-earlier copy) and once the walk has passed the last entry. It keeps the
-walk's next trailer read from queueing behind a whole page while the walk
-moves on. When several pages qualify, the one in the lowest-numbered slot is
-picked. The page goes to the lowest-numbered free decoder. The read is
-offered on that decoder's port from the next cycle until fq takes it.
+A decoder takes at most one full read and one trailer read at a time on its
+input, a codeword at a time. Whenever a codeword has ended, or the decoder's
+input has nothing in progress, the next codeword is the trailer read's if that
+read was bound before the current cycle, and otherwise the full read's next
+codeword. A codeword that has started runs to its last beat before any other
+beat reaches that decoder. For example, a trailer read bound while decoder 1
+is in chunk 5 of a page goes in after the last beat of chunk 5, and chunk 6
+follows it. The codewords of a page that has passed its last beat may still be
+in the decoder while the next page goes in. Decoded codewords leave the
+decoder in the order they went in, and fq tells resume the kind and die of
+each one in that order, so each verdict carries the identity of its read and
+verdicts of different decoders come in any order.
 
-For example, the first pages that pass 2 wants fill slots 0, 1, 2 and so on in
-scan order, until a verdict frees a slot. Say the first two are two pages of
-one block, so of one channel. Both are held back while their channel is the
-walk's channel. When the walk starts the block of an entry on another channel,
-both qualify in the same cycle. The page in slot 0, the earlier one in scan
-order, is picked and its full read is commanded first. The page in slot 1 then
-waits, because its channel has a page read open, and its full read follows on
-that channel once fq has taken the status of the first.
+Bounds
+~~~~~~
 
-A page read is *open* from the cycle after its pick, which is the first
-cycle of its offer, until fq has taken its status, which fq reports to
-resume. At the channel port that is from two cycles before its command, or
-earlier when the command waits for its die or channel, through the second
-cycle after the status is taken. The verdict can come before or after the
-status, because it waits only for the decoder. A scan read goes to the
-lowest-numbered decoder with no page read open. If every decoder has one, it
-goes to the decoder after the one that took the previous scan read, wrapping
-to decoder 0 (decoder 0 after a reset, and a RESUME does not change it). The
-scan read is offered from the cycle after the walk requests it, the choice
-is made from the page reads open in the cycle before that offer, and the
-read keeps its decoder while it waits. At the channel port the choice is
-therefore made three cycles before the command at the latest. After a
-fall-back the first seal copy of G - 1 can meet a page read of G that is
-still open, and its decoder is chosen like that of any scan read.
-
-fq holds one scan read and one page read per decoder, each in a register of
-its own. A held read is commanded once its die has no operation in flight and
-the channel takes a command. When several could go in one cycle, the scan
-read goes first and then the page reads in decoder order.
-
-A decoder takes at most one full read (a page or a seal copy) and one
-trailer read at a time on its input, a codeword at a time. The codewords of
-a page that has passed its last beat may still be in the decoder while the
-next page goes in. Whenever a codeword has ended, or the decoder's input has
-nothing in progress, the next codeword is the trailer read's if the first
-beat of that read has been waiting at its channel port since the cycle
-before, and otherwise the full read's next codeword. A codeword that has
-started runs to its last beat before any other beat reaches that decoder.
-For example, a trailer read whose data arrives while decoder 1 is in chunk 5
-of a page goes in after the last beat of chunk 5, and chunk 6 follows it.
-Decoded codewords leave the decoder in the order they went in, and fq tells
-resume, codeword by codeword in that order, whether each one belongs to a
-trailer read. In the small build the one decoder carries the page reads one
-at a time with the trailer reads between their codewords.
-
-These rules keep both decoders busy only while the slots hold pages of at
-least two channels other than the walk's, because page reads of one channel
-go one at a time. The pages of one scan list entry all sit on one channel,
-so a dump whose blocks hold many pages each fills the slots with pages of
-one channel and runs pass 2 at about the speed of one decoder. When the
-walk's channel condition lapses and a page on the walk's channel is picked,
-the walk's next trailer read waits for it. On the same die it waits for the
-page read and its status. On another die of that channel it is commanded at
-once, but its beats follow the page's, because a channel returns read data
-in command order. Between two pages a decoder also waits for the flash read
-time and the command and status latency.
-
-The limit is set by the die and the decoder input. A die reads one page at a
-time, and with no buffer in front of a decoder a page's beats leave the
-channel only as fast as the decoder takes them, one 64-bit beat every two
-cycles. Handing alternate codewords of a page to the two decoders would not
-help, because the next codeword's beats still queue behind the current
-one's on the channel. Two decoders could share one die's pages only behind a
-buffer of at least a codeword each. Pages of other dies do sit in later scan
-list entries, but the walk reaches them only as slots are freed.
-
-Pass 2 is bounded by charging each of its reads as if it ran alone, with the
-figures below. R is the channel's read time, from the command taken to the
-first beat plus from the last beat to the status. Where read times differ,
-R is the largest of those of the channels that the pass reads, for trailer
-and page reads alike.
+Every loop is bounded by the scan list length, the pages per block, the four
+seal copies and the two candidates. The time of a pass is bounded by charging
+each die's chain of reads as if the die were alone, and adding the decoder
+and channel time that other dies' reads can take from it. R is the channel's
+read time, from the command taken to the first beat plus from the last beat to
+the status, the largest of those of the channels that the pass reads.
 
 ====== ================ ========================================================
 Figure Cycles           Made of
 ====== ================ ========================================================
-C      3                a pick or a walk request to the command at the channel
-                        port: the offer, fq's holding register and the
-                        channel's command slot
-S      ``CHANNELS`` + 3 a status at the channel port to the next pick on that
-                        channel: fq visits one status queue a cycle, then its
-                        holding register, the close of the read and the pick
+C      6                a request to its command at the channel port
+S      ``CHANNELS`` + 3 a status at the channel port until the die's place can
+                        command again
 D      4,264            a page at the decoder input, 2 × ``PAGE_BEATS``
-W      4                the walk from a trailer verdict to its next trailer
-                        request
-V      485              a trailer verdict after its last beat, behind a long
-                        codeword in the decoder: that codeword's Chien search
-                        and readout (264 + 128), the trailer's own
-                        Berlekamp-Massey, Chien search and readout (34 + 40 +
-                        16) and the checker (3)
+B      40               a trailer codeword at the decoder input
+W      6                a verdict to the die's next request
+V      485              a verdict after the read's last beat, behind a long
+                        codeword in the decoder: its Chien search and readout
+                        (264 + 128), the Berlekamp-Massey, Chien search and
+                        readout of a trailer (34 + 40 + 16) and the checker (3)
 ====== ================ ========================================================
 
-A trailer read costs Tt = W + C + R + 264 + 40 + V + 128 cycles. The 264 is a
-page codeword already in progress at its decoder input, the 40 is its own 20
-beats, and the 128 is the readout of a long codeword that frees the chunk slot
-which the page's next codeword needs. A page read costs Tp = C + R + D + S.
+A trailer read of a die costs Tt = W + C + R + 264 + B + V + 128 + S cycles
+alone, the 264 being a page codeword already in progress at its decoder
+input and the 128 the readout that frees the chunk slot the page's next
+codeword needs. A full read costs Tp = W + C + R + D + V + S. For die d with
+nt(d) trailer reads and np(d) full reads in the pass, its chain is
+nt(d) × Tt + np(d) × Tp. With nt and np the reads of the whole pass, and for
+channel c the sum Q(c) of np(d) × D + nt(d) × B over its dies, the pass takes
+at most
 
-Pass 2 is counted at the ports, from the cycle its first trailer read is
-commanded at the channel port to the cycle ``RESUME_DONE`` pulses. With nt
-trailer reads and np full reads it takes at most nt × Tt + np × Tp + V + 10
-cycles, the last two terms being the verdict of the last page and the end of
-the pass. The 10 covers the freed slot, the end of the walk and the
-``RESUME_DONE`` pulse, which comes in the cycle after the scan ends. A status
-still due when the walk ends is charged in the S of its read, because the
-pulse comes three cycles after fq takes the last status. The first trailer
-read is commanded at least four cycles after pass 2 starts (the scan list
-read, the request, fq's holding register and the command slot), and those
-cycles are not counted. After a fall-back each pass 2 is bounded on its own,
-with its own reads. The pass of G then ends at the command of the first seal
-copy of G - 1, and its end term is V + 10 + C because that copy is requested
-in the cycle after the pass ends. The seal check of G - 1 is not counted. The
-bound holds for a channel that takes every command when offered, offers each
-status as soon as its read time allows and keeps its read beats coming as fast
-as they are taken.
+  ceil((np × D + nt × B) / ``DECODERS``) + max over c of Q(c) + max over d of
+  the chain of d + V + 10
 
-For example, take a scan list of one block with ``PAGES_PER_BLOCK`` = 16
-whose last page is the seal. Pass 2 takes 16 trailer reads and 15 full
-reads. With more pages per block it also reads page 16, finds it erased and
-takes 17 trailer reads. In the large build with R = 42 cycles,
-Tt = 966 and Tp = 4,328, so pass 2 must end within 80,871 cycles
-(16 × 966 + 15 × 4,328 + 485 + 10). The decoder input alone needs
-15 × 4,264 = 63,960 cycles for those pages.
+cycles, counted at the ports from the first command of the pass to the end of
+the pass, a command's cycle being the one in which its channel takes it. The
+first term is decoder time taken by other dies, the second is time the last
+die's data waits behind other dies of its channel, and the 10 covers the end
+of the pass. The end of pass 1 is the first command of the seal check, or the
+``RESUME_DONE`` pulse when no seal check follows. The end of a pass 2 that
+ends with a result is the ``RESUME_DONE`` pulse, and the end of a pass 2 that
+falls back is the first command of the seal check of G - 1. The seal check is not counted. The bound
+holds for channels that take every command when offered, offer each status as
+soon as its read time allows and keep their read beats coming as fast as they
+are taken.
+
+For example, take one block per die on 16 channels with 4 dies each, every
+block holding 34 pages of the dump, one of them the seal, and erased pages
+after them. In the large build at R = 8,000 cycles, pass 2 reads 35 trailers
+on each die and 34 pages in full on each die but the seal's, 2,240 trailers
+and 2,175 pages in all. Then Tt = 8,948, Tp = 12,780 and the longest chain
+is 747,700 cycles. Q(c) is at most 585,504, and the decoder term is
+(2,175 × 4,264 + 2,240 × 40) / 2 = 4,681,900, so pass 2 must end within
+6,015,599 cycles. The pages alone take 4,637,100 cycles of the two decoders.
 
 At the flash ports this gives the following, for every build:
 
-* Trailer reads come one at a time, in scan order, in both passes. A scan
-  read is commanded only after the last beat of the previous scan read.
+* At most one read per die is between its command and its status.
+* The reads of one die come in a fixed order: its entries in scan list order,
+  each from page 0 up to its first erased page or its last page, and in pass 2
+  each wanted page's full read right after the trailer read of the same
+  address.
+* In a pass, reads of different dies overlap. When every channel's R is at
+  least 8 × ``CHANNELS`` + 16 cycles, there is a cycle of pass 1 in which
+  every die that holds a walked entry has a read between its command and its
+  status.
 * In the seal check the seal copies are read in full one at a time, and no
-  other read is between its command and its last beat beside them. A
-  status of a read of pass 1 or pass 2 can still be due.
-* In pass 2, full reads (``FOP_READ_PAGE``) overlap the trailer reads. At
-  most ``DECODERS`` full reads are between their command and their status
-  at once, no two of them on one channel. Every full read follows the pass 2
-  trailer read of the same address.
-* A second copy of a sequence number is read in full only after the verdict
-  of the copy before it, so after the last beat of that copy's full read,
-  and only when that copy failed.
-* Take a page that holds a slot without having been picked, whose channel
-  has no read between its command and its status, and whose channel is not
-  kept back as the walk's channel. While such a page exists, resume is not
-  stopping and a decoder has no open page read, count the cycles in a row.
-  A decoder with two page reads waiting for their verdicts does not count.
-  The count never passes 64. Only a flash command queue that holds its
-  ready low can stretch this.
+  other read is between its command and its last beat beside them.
+* While fewer than ``DECODERS`` reads of one kind (trailer, or full) are
+  between their first beat taken and their last beat taken, the first beat of
+  a read of that kind at the head of its channel is taken within 394 cycles
+  (two cycles to bind, a codeword of 264 cycles in progress and the readout
+  of 128 that frees its chunk buffer).
+* After a fault pulse during RESUME at most one read command is taken.
 
 Results
 ~~~~~~~

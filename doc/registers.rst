@@ -143,7 +143,8 @@ Offset   Name                      Access Reset      Contents
 0x070    ``DUMP_LINKS``            RO     0x00000000 [2:0] links of the last dump's chain,
                                                      [28:16] its first sequence number
 0x074    ``RESUME_NEWEST``         RO     0x00000000 [31:0] newest accepted generation
-                                                     seen by the last resume's pass 1
+                                                     of the last RESUME whose pass 1
+                                                     ended
 0x080    ``RESUME_COUNTER0``       RO     0x00000000 [15:0] erased pages
 0x084    ``RESUME_COUNTER1``       RO     0x00000000 [15:0] uncorrectable trailers
 0x088    ``RESUME_COUNTER2``       RO     0x00000000 [15:0] magic or header CRC failures
