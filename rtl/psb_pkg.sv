@@ -231,12 +231,25 @@ package psb_pkg;
     logic [SLOTS-1:0][ENTRY_W-1:0] entry;
   } page_done_t;
 
-  // Resume read request from resume to fq, with the decoder that takes it
+  // Resume reads. A read's identity is its die, which has at most one read
+  // outstanding in resume.
+  typedef enum logic [1:0] {
+    RK_TRAILER = 2'd0,
+    RK_SEAL    = 2'd1,
+    RK_PAGE    = 2'd2
+  } read_kind_e;
+
   typedef struct packed {
-    flash_addr_t          addr;
-    logic                 trailer_only;
-    logic [DECODER_W-1:0] decoder;
+    flash_addr_t addr;
+    read_kind_e  kind;
   } read_req_t;
+
+  // owner of each codeword at a decoder input, in decoder order
+  typedef struct packed {
+    read_kind_e        kind;
+    logic [CHAN_W-1:0] chan;
+    logic [DIE_W-1:0]  die;
+  } read_tag_t;
 
   // Commands from regs to seq
   typedef enum logic [1:0] {

@@ -20,8 +20,8 @@ function automatic bit wait_met(wait_e what);
     return plan_q.size() == 0 && !job_valid && dones_seen == jobs_accepted && active_jobs == 0;
     WAIT_IDLE: return fq_idle;
     WAIT_READS:
-    return rreq_q.size() == 0 && !rreq_valid && preq_q.size() == 0 && preq_valid == '0 &&
-        reads_delivered == reads_accepted && read_status_open == 0;
+    return rreq_q.size() == 0 && !rreq_valid && reads_delivered + reads_dropped == reads_accepted &&
+        read_status_open == 0;
     WAIT_READ_IDLE: return read_idle;
     WAIT_WINDOW: return win_answers >= wait_target;
     default: return 1'b1;
@@ -334,23 +334,13 @@ task automatic resume_reads(int limit_reads, longint limit);
   for (int i = 0; i < 3; i++)
     keys.push_back(addr_key(below(CHANNELS), below(MAX_DIES), 4000 + i, below(8)));
   keys.shuffle();
-  // full reads on either port, trailer reads on the scan port
   foreach (keys[i]) begin
     request.addr = flash_addr_t'(keys[i]);
-    request.trailer_only = chance(50);
-    request.decoder = DECODER_W'(below(DECODERS));
-    if (!request.trailer_only && chance(50)) preq_q.push_back(request);
-    else rreq_q.push_back(request);
+    request.kind = read_kind_e'(below(3));
+    rreq_q.push_back(request);
   end
   wait_for(WAIT_READS, limit);
   wait_for(WAIT_READ_IDLE, 64);
-  // the done pulse of the last status can come with the idle level
-  steps(2);
-  for (int k = 0; k < DECODERS; k++) begin
-    if (pages_done[k] != page_reads[k])
-      fail($sformatf("decoder %0d reported %0d page reads done of %0d", k, pages_done[k],
-                     page_reads[k]));
-  end
   mode = MODE_IDLE;
   steps(2);
 endtask
@@ -673,10 +663,82 @@ task automatic case_count_write_in_refill();
   case_end();
 endtask
 
+// Stops during resume reads. Slow channels keep reads waiting in their
+// places, then the drop is raised at one of three moments: when a request is
+// held off by a busy place, so it is taken during the drop; in the cycle
+// after the read path loads a command, which must then never show; or at
+// random. The second kind reads only trailers, because with one decoder a
+// load can take thousands of cycles behind full reads. The reads commanded before must all arrive and o_read_idle must
+// rise, and a read chain after the drop must work as usual.
+task automatic case_read_drop();
+  localparam int ROUNDS = 9;
+  longint start;
+  read_req_t request;
+  int dropped_before;
+  int takes_before;
+  int hidden_before;
+  case_begin("read_drop");
+  reset_dut();
+  pace_full();
+  no_failures();
+  cfg_defaults();
+  dropped_before = seen_reads_dropped;
+  takes_before = seen_drop_takes;
+  hidden_before = seen_hidden_commands;
+  mode = MODE_RESUME;
+
+  for (int round = 0; round < ROUNDS && !case_stop; round++) begin
+    pct_cmd  = round % 2 == 0 ? 5 : 40;
+    read_min = 100;
+    read_max = 600;
+    for (int i = 0; i < 3 * CHANNELS * MAX_DIES; i++) begin
+      request.addr = flash_addr_t'(addr_key(below(CHANNELS), below(MAX_DIES), 4000 + below(8),
+                                            below(16)));
+      request.kind = round % 3 == 1 ? RK_TRAILER : read_kind_e'(below(3));
+      rreq_q.push_back(request);
+    end
+    steps(between(20, 600));
+
+    // Registers only, because the read path's logic may not have settled
+    // on this cycle's inputs yet when the case looks at it.
+    start = cycle;
+    case (round % 3)
+      0:
+      while (!(rreq_valid && !rreq_taken &&
+               dut.u_read.place_valid_r[{rreq.addr.chan, rreq.addr.die}]) && cycle - start < 4000)
+        step();
+      1: while (!dut.u_read.cmd_fresh_r && cycle - start < 20_000) step();
+      default: ;
+    endcase
+
+    // resume keeps an offered request up until it is taken, and asks no more
+    read_drop = 1'b1;
+    drop_commands = 0;
+    if (rreq_valid && !rreq_taken) while (rreq_q.size() > 1) void'(rreq_q.pop_back());
+    else rreq_q.delete();
+    pct_cmd = 100;
+    wait_for(WAIT_READS, 400_000);
+    wait_for(WAIT_READ_IDLE, 64);
+    steps(between(1, 20));
+    read_drop = 1'b0;
+  end
+
+  note($sformatf("%0d reads dropped, %0d requests taken and dropped, %0d loaded commands hidden",
+                 seen_reads_dropped - dropped_before, seen_drop_takes - takes_before,
+                 seen_hidden_commands - hidden_before));
+  if (!case_stop && (seen_reads_dropped == dropped_before || seen_drop_takes == takes_before ||
+                     seen_hidden_commands == hidden_before))
+    fail("a drop moment was not reached");
+
+  pace_full();
+  resume_reads(8, 200_000);
+  case_end();
+endtask
+
 // Reads beside a dump, on dies that the dump does not use. Placement checks
 // a channel from a copy of its state one cycle old, and psb_fq holds reads
 // back in the cycle before a program can go out. We time each read so that
-// it reaches the read path's holding register as placement picks a die, on
+// it reaches the read path's command register as placement picks a die, on
 // the one channel that the dump uses. a_chan_current in psb_fq_place checks
 // every program, and the case checks that the reads met the hold.
 task automatic case_reads_beside_dump();
@@ -700,9 +762,11 @@ task automatic case_reads_beside_dump();
   held_before = seen_held_reads;
   hits_before = seen_held_read_hits;
 
-  // A read driven in the cycle that the dispatcher enters D_MASK is held
-  // in the next one, which is D_PICK, if a die is free to be picked and
-  // the lane may use the channel.
+  // The read path shows a command two cycles after it takes the request. A
+  // read offered in the cycle before the dispatcher enters D_MASK is
+  // therefore shown in D_PICK and held there, if a die is free to be picked
+  // and the lane may use the channel. The request is offered at once rather
+  // than by the next drive.
   start_dump(2 * READS, 1, 1, 1'b1);
   for (int k = 0; k < READS && !case_stop; k++) begin
     start = cycle;
@@ -717,9 +781,13 @@ task automatic case_reads_beside_dump();
       end
     end
     request.addr = flash_addr_t'(addr_key(0, 2 + k % 2, 4000 + k / 16, k % 16 / 2));
-    request.trailer_only = 1'b1;
-    request.decoder = DECODER_W'(below(DECODERS));
+    request.kind = RK_TRAILER;
     rreq_q.push_back(request);
+    if (!rreq_valid && rreq_q.size() == 1) begin
+      rreq_valid = 1'b1;
+      rreq_taken = 1'b0;
+      rreq       = request;
+    end
     step();
   end
   wait_for(WAIT_READS, 400_000);
@@ -1294,10 +1362,8 @@ task automatic case_reset_traffic();
     keys.shuffle();
     for (int i = 0; i < 8 && i < keys.size(); i++) begin
       request.addr = flash_addr_t'(keys[i]);
-      request.trailer_only = i % 3 == 0;
-      request.decoder = DECODER_W'(i % DECODERS);
-      if (i % 3 == 1) preq_q.push_back(request);
-      else rreq_q.push_back(request);
+      request.kind = read_kind_e'(i % 3);
+      rreq_q.push_back(request);
     end
     start = cycle;
     first = reads_delivered;
@@ -1308,8 +1374,7 @@ task automatic case_reset_traffic();
     mode = MODE_RESUME;
     for (int i = 0; i < 6 && i < keys.size(); i++) begin
       request.addr = flash_addr_t'(keys[keys.size()-1-i]);
-      request.trailer_only = i % 2 == 0;
-      request.decoder = DECODER_W'(i % DECODERS);
+      request.kind = i % 2 == 0 ? RK_TRAILER : RK_PAGE;
       rreq_q.push_back(request);
     end
     wait_for(WAIT_READS, 400_000);

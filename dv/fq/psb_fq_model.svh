@@ -148,27 +148,27 @@ function automatic void model_reset();
     prev_lane_job_hold[l] = 1'b0;
     prev_rd_job_hold[l] = 1'b0;
   end
+  full_q.delete();
+  trailer_q.delete();
   for (int k = 0; k < DECODERS; k++) begin
-    full_q[k].delete();
-    trailer_q[k].delete();
+    full_busy[k] = 1'b0;
+    trailer_busy[k] = 1'b0;
     kind_q[k].delete();
     cw_open[k] = 1'b0;
-    cw_trailer[k] = 1'b0;
-    page_open[k] = 1'b0;
-    page_reads[k] = 0;
-    pages_done[k] = 0;
     prev_dec_hold[k] = 1'b0;
   end
   prev_done_hold = 1'b0;
   rreq_q.delete();
   rreq_taken = 1'b0;
-  preq_q.delete();
-  for (int k = 0; k < DECODERS; k++) preq_taken[k] = 1'b0;
   reads_accepted = 0;
   reads_delivered = 0;
   read_status_open = 0;
   req_open.delete();
   read_idle_reported = 1'b0;
+  reads_dropped = 0;
+  drop_commands = 0;
+  prev_rcmd_hold = 1'b0;
+  read_drop = 1'b0;
   win_q.delete();
   win_taken = 1'b0;
   win_outstanding = 0;
@@ -195,7 +195,6 @@ function automatic void model_reset();
   fr_valid = '0;
   fr_last = '0;
   rreq_valid = 1'b0;
-  preq_valid = '0;
   dec_ready = '0;
   dec_kind_ready = '0;
   win_valid = 1'b0;
@@ -287,7 +286,7 @@ endfunction
 function automatic void check_reset_outputs();
   if (job_ready || done_valid || lane_job_valid != '0 || rd_job_valid != '0 ||
       lane_pg_ready != '0 || fc_cmd_valid != '0 || fc_sts_ready != '0 || fw_valid != '0 ||
-      fr_ready != '0 || rreq_ready || preq_ready != '0 || dec_valid != '0 || dec_kind_valid != '0 ||
+      fr_ready != '0 || rreq_ready || dec_valid != '0 || dec_kind_valid != '0 ||
       win_ready || win_rvalid)
     fail($sformatf(
          {
@@ -722,13 +721,13 @@ function automatic void accept_read(int chan, flash_cmd_t cmd);
     fail($sformatf("unknown flash operation %0d on channel %0d", cmd.op, chan));
   found = 1'b0;
   foreach (read_pending[chan][i]) begin
-    if (read_pending[chan][i].addr == key && read_pending[chan][i].trailer_only == trailer_only) begin
+    if (read_pending[chan][i].addr == key &&
+        (read_pending[chan][i].kind == RK_TRAILER) == trailer_only) begin
       stream_t stream;
-      stream = '{addr: key, trailer_only: trailer_only, beat: 0,
-                 request: read_pending[chan][i].request, page: read_pending[chan][i].page};
-      // a decoder's reads of one kind reach it in command order
-      if (trailer_only) trailer_q[read_pending[chan][i].decoder].push_back(stream);
-      else full_q[read_pending[chan][i].decoder].push_back(stream);
+      stream = '{addr: key, kind: read_pending[chan][i].kind, beat: 0,
+                 request: read_pending[chan][i].request};
+      if (trailer_only) trailer_q.push_back(stream);
+      else full_q.push_back(stream);
       read_pending[chan].delete(i);
       found = 1'b1;
       break;
@@ -906,15 +905,13 @@ function automatic void sample_read_data(int chan);
   sts_q[chan].push_back('{tag: op.tag, fail: 1'b0, die: op.die, is_read: 1'b1});
 endfunction
 
-function automatic void take_read_request(read_req_t request, bit page);
+function automatic void take_read_request(read_req_t request);
   int chan;
   int key;
   key  = int'(request.addr);
   chan = int'(request.addr.chan);
   if (chan < CHANNELS)
-    read_pending[chan].push_back('{addr: key, trailer_only: request.trailer_only,
-                                   decoder: int'(request.decoder), request: reads_accepted,
-                                   page: page});
+    read_pending[chan].push_back('{addr: key, kind: request.kind, request: reads_accepted});
   req_open[reads_accepted] = cycle;
   read_status_open++;
   reads_accepted++;
@@ -924,39 +921,29 @@ function automatic void sample_read_request();
   if (rreq_valid && rreq_ready) begin
     rreq_taken = 1'b1;
     void'(rreq_q.pop_front());
-    take_read_request(rreq, 1'b0);
-  end
-  for (int k = 0; k < DECODERS; k++) begin
-    if (preq_valid[k] && preq_ready[k]) begin
-      read_req_t request;
-      preq_taken[k] = 1'b1;
-      if (page_open[k]) fail($sformatf("page read taken for decoder %0d, which has one open", k));
-      page_open[k] = 1'b1;
-      page_reads[k]++;
-      request = '{addr: preq_addr[k], trailer_only: 1'b0, decoder: DECODER_W'(k)};
-      take_read_request(request, 1'b1);
-    end
+    take_read_request(rreq);
   end
 endfunction
 
-// Kinds come with the first beat of their codeword or earlier
+// Owners come with the first beat of their codeword or earlier
 function automatic void sample_kind(int index);
-  if (dec_kind_valid[index] && dec_kind_ready[index])
-    kind_q[index].push_back(dec_kind_trailer[index]);
-  if (page_done[index]) begin
-    if (!page_open[index]) fail($sformatf("page done on decoder %0d with none open", index));
-    page_open[index] = 1'b0;
-    pages_done[index]++;
-  end
+  if (dec_kind_valid[index] && dec_kind_ready[index]) kind_q[index].push_back(dec_kind[index]);
 endfunction
 
-// Which of a decoder's reads of one kind goes first depends on when their
-// dies come free, so a read that starts is matched on its first beat among
-// those not started. Reads of the same content are interchangeable.
-function automatic int start_stream(stream_t queue[$], logic [BEAT_W-1:0] data);
+function automatic bit owns(stream_t stream, read_tag_t owner);
+  flash_addr_t addr;
+  addr = flash_addr_t'(stream.addr);
+  return addr.chan == owner.chan && addr.die == owner.die && stream.kind == owner.kind;
+endfunction
+
+// Which read of a kind a decoder starts depends on when the dies come free
+// and on binding, so a read that starts is matched on its owner and first
+// beat among those not started. Reads of the same content are
+// interchangeable.
+function automatic int start_stream(stream_t queue[$], read_tag_t owner, logic [BEAT_W-1:0] data);
   foreach (queue[i]) begin
-    if (queue[i].beat == 0 &&
-        read_beat(queue[i].addr, queue[i].trailer_only ? TRAILER_FIRST : 0) == data)
+    if (queue[i].beat == 0 && owns(queue[i], owner) &&
+        read_beat(queue[i].addr, queue[i].kind == RK_TRAILER ? TRAILER_FIRST : 0) == data)
       return i;
   end
   return -1;
@@ -967,37 +954,49 @@ function automatic void sample_decoder(int index);
   int beat;
   int length;
   int position;
+  bit trailer;
   bit last;
   bit short_cw;
   if (!(dec_valid[index] && dec_ready[index])) return;
   if (!cw_open[index]) begin
     if (kind_q[index].size() == 0) begin
-      fail($sformatf("decoder %0d codeword with no kind reported", index));
+      fail($sformatf("decoder %0d codeword with no owner reported", index));
       return;
     end
-    cw_trailer[index] = kind_q[index].pop_front();
-    cw_open[index] = 1'b1;
+    cw_owner[index] = kind_q[index].pop_front();
+    cw_open[index]  = 1'b1;
   end
+  trailer = cw_owner[index].kind == RK_TRAILER;
 
   // the read under way of that kind, or one that starts now
-  position = -1;
-  if (cw_trailer[index]) begin
-    foreach (trailer_q[index][i]) if (trailer_q[index][i].beat != 0) position = i;
-    if (position < 0) position = start_stream(trailer_q[index], dec_data[index]);
-  end else begin
-    foreach (full_q[index][i]) if (full_q[index][i].beat != 0) position = i;
-    if (position < 0) position = start_stream(full_q[index], dec_data[index]);
-  end
-  if (position < 0) begin
-    fail($sformatf("decoder %0d %s codeword %h matches no read routed to it", index,
-                   cw_trailer[index] ? "trailer" : "full", dec_data[index]));
-    cw_open[index] = !dec_last[index];
-    return;
+  if (trailer ? !trailer_busy[index] : !full_busy[index]) begin
+    if (trailer) position = start_stream(trailer_q, cw_owner[index], dec_data[index]);
+    else position = start_stream(full_q, cw_owner[index], dec_data[index]);
+    if (position < 0) begin
+      fail($sformatf("decoder %0d %s codeword %h of c%0d d%0d matches no commanded read", index,
+                     cw_owner[index].kind.name(), dec_data[index], cw_owner[index].chan,
+                     cw_owner[index].die));
+      cw_open[index] = !dec_last[index];
+      return;
+    end
+    if (trailer) begin
+      trailer_cur[index]  = trailer_q[position];
+      trailer_busy[index] = 1'b1;
+      trailer_q.delete(position);
+    end else begin
+      full_cur[index]  = full_q[position];
+      full_busy[index] = 1'b1;
+      full_q.delete(position);
+    end
   end
 
-  stream = cw_trailer[index] ? trailer_q[index][position] : full_q[index][position];
-  beat = stream.trailer_only ? TRAILER_FIRST + stream.beat : stream.beat;
-  length = stream.trailer_only ? TRAILER_BEATS : PAGE_BEATS;
+  stream = trailer ? trailer_cur[index] : full_cur[index];
+  if (!owns(stream, cw_owner[index]))
+    fail($sformatf("decoder %0d codeword reported for %s c%0d d%0d, read %0d is %s at %s", index,
+                   cw_owner[index].kind.name(), cw_owner[index].chan, cw_owner[index].die,
+                   stream.request, stream.kind.name(), addr_text(stream.addr)));
+  beat = trailer ? TRAILER_FIRST + stream.beat : stream.beat;
+  length = trailer ? TRAILER_BEATS : PAGE_BEATS;
   short_cw = beat >= TRAILER_FIRST;
   last = beat == PAGE_BEATS - 1 || (!short_cw && beat % CODEWORD_BEATS == CODEWORD_BEATS - 1);
   if (dec_data[index] != read_beat(stream.addr, beat))
@@ -1028,13 +1027,11 @@ function automatic void sample_decoder(int index);
   stream.beat++;
   seen_decoder_beats++;
   if (last) cw_open[index] = 1'b0;
-  if (stream.beat < length) begin
-    if (cw_trailer[index]) trailer_q[index][position] = stream;
-    else full_q[index][position] = stream;
-    return;
-  end
-  if (cw_trailer[index]) trailer_q[index].delete(position);
-  else full_q[index].delete(position);
+  if (trailer) trailer_cur[index] = stream;
+  else full_cur[index] = stream;
+  if (stream.beat < length) return;
+  if (trailer) trailer_busy[index] = 1'b0;
+  else full_busy[index] = 1'b0;
   req_open.delete(stream.request);
   reads_delivered++;
 endfunction
@@ -1150,6 +1147,39 @@ function automatic void check_levels();
   end
 endfunction
 
+// Drop. No read command may first show during a drop and at most one is
+// taken. The shown command is read inside psb_fq, where the read path hands
+// it to the channel slots. Once the read path is idle every request it took
+// and did not command is dropped.
+function automatic void check_read_drop();
+  if (read_drop) begin
+    if (dut.rcmd_valid &&
+        !(prev_rcmd_hold && dut.rcmd == prev_rcmd && dut.rcmd_chan == prev_rcmd_chan))
+      fail($sformatf("read command c%0d d%0d first shown during a drop", dut.rcmd_chan,
+                     dut.rcmd.die));
+    if (dut.rcmd_valid && dut.rcmd_ready) begin
+      drop_commands++;
+      if (drop_commands == 2) fail("second read command taken during a drop");
+    end
+    if (dut.u_read.cmd_cancel) seen_hidden_commands++;
+    if (rreq_valid && rreq_ready) seen_drop_takes++;
+    if (read_idle) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        foreach (read_pending[c][i]) begin
+          req_open.delete(read_pending[c][i].request);
+          read_status_open--;
+          reads_dropped++;
+          seen_reads_dropped++;
+        end
+        read_pending[c].delete();
+      end
+    end
+  end
+  prev_rcmd_hold = dut.rcmd_valid && !dut.rcmd_ready;
+  prev_rcmd = dut.rcmd;
+  prev_rcmd_chan = dut.rcmd_chan;
+endfunction
+
 // Checks made just before each rising edge, then the transfers of that edge
 function automatic void sample ();
   if (cycle == 0) return;
@@ -1172,6 +1202,7 @@ function automatic void sample ();
   for (int k = 0; k < DECODERS; k++) sample_kind(k);
   for (int k = 0; k < DECODERS; k++) sample_decoder(k);
   advance_dies();
+  check_read_drop();
   check_holds();
   check_levels();
 endfunction
@@ -1218,19 +1249,6 @@ function automatic void drive_read_request();
       rreq = rreq_q[0];
     end
   end
-
-  // a page read goes to a decoder with none open, as resume sends them
-  for (int k = 0; k < DECODERS; k++) begin
-    if (preq_valid[k] && !preq_taken[k]) continue;
-    preq_valid[k] = 1'b0;
-    preq_taken[k] = 1'b0;
-    if (preq_q.size() != 0 && !page_open[k] && chance(pct_rreq)) begin
-      read_req_t request;
-      request = preq_q.pop_front();
-      preq_valid[k] = 1'b1;
-      preq_addr[k]  = request.addr;
-    end
-  end
 endfunction
 
 function automatic void drive();
@@ -1245,7 +1263,6 @@ function automatic void drive();
     fw_ready = '0;
     fr_valid = '0;
     rreq_valid = 1'b0;
-    preq_valid = '0;
     dec_ready = '0;
     dec_kind_ready = '0;
     win_valid = 1'b0;

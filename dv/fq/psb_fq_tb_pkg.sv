@@ -51,19 +51,16 @@ package psb_fq_tb_pkg;
   } status_t;
 
   typedef struct {
-    int addr;
-    bit trailer_only;
-    int beat;
-    int request;
-    bit page;
+    int         addr;
+    read_kind_e kind;
+    int         beat;
+    int         request;
   } stream_t;
 
   typedef struct {
-    int addr;
-    bit trailer_only;
-    int decoder;
-    int request;
-    bit page;
+    int         addr;
+    read_kind_e kind;
+    int         request;
   } read_pending_t;
 
   typedef struct {

@@ -71,9 +71,7 @@ module tb_psb_fq #(
   logic                                    rreq_valid = 1'b0;
   logic                                    rreq_ready;
   read_req_t                               rreq = '0;
-  logic        [  DECODERS-1:0]            preq_valid = '0;
-  logic        [  DECODERS-1:0]            preq_ready;
-  flash_addr_t [  DECODERS-1:0]            preq_addr = '0;
+  logic                                    read_drop = 1'b0;
   logic                                    read_idle;
   logic       [  DECODERS-1:0]             dec_valid;
   logic       [  DECODERS-1:0]             dec_ready = '0;
@@ -82,8 +80,7 @@ module tb_psb_fq #(
   logic       [  DECODERS-1:0]             dec_short;
   logic       [  DECODERS-1:0]             dec_kind_valid;
   logic       [  DECODERS-1:0]             dec_kind_ready = '0;
-  logic       [  DECODERS-1:0]             dec_kind_trailer;
-  logic       [  DECODERS-1:0]             page_done;
+  read_tag_t  [  DECODERS-1:0]             dec_kind;
   logic                                    win_valid = 1'b0;
   logic                                    win_ready;
   logic                                    win_write = 1'b0;
@@ -145,9 +142,7 @@ module tb_psb_fq #(
       .i_rreq_valid    (rreq_valid),
       .o_rreq_ready    (rreq_ready),
       .i_rreq          (rreq),
-      .i_preq_valid    (preq_valid),
-      .o_preq_ready    (preq_ready),
-      .i_preq_addr     (preq_addr),
+      .i_read_drop     (read_drop),
       .o_read_idle     (read_idle),
       .o_dec_cw_valid  (dec_valid),
       .i_dec_cw_ready  (dec_ready),
@@ -156,8 +151,7 @@ module tb_psb_fq #(
       .o_dec_cw_short  (dec_short),
       .o_dec_kind_valid(dec_kind_valid),
       .i_dec_kind_ready(dec_kind_ready),
-      .o_dec_kind_trailer(dec_kind_trailer),
-      .o_page_done     (page_done),
+      .o_dec_kind      (dec_kind),
       .i_win_valid     (win_valid),
       .o_win_ready     (win_ready),
       .i_win_write     (win_write),
@@ -213,116 +207,121 @@ module tb_psb_fq #(
   endfunction
 
   // Pool as loaded through the window
-  int            pool_count             [ CHANNELS] [MAX_DIES];
-  int            pool_block             [ CHANNELS] [MAX_DIES] [POOL_DEPTH];
-  bit            res_valid              [ RESERVES];
-  int            res_chan               [ RESERVES];
-  int            res_die                [ RESERVES];
-  int            res_block              [ RESERVES];
+  int                         pool_count             [ CHANNELS] [MAX_DIES];
+  int                         pool_block             [ CHANNELS] [MAX_DIES] [POOL_DEPTH];
+  bit                         res_valid              [ RESERVES];
+  int                         res_chan               [ RESERVES];
+  int                         res_die                [ RESERVES];
+  int                         res_block              [ RESERVES];
 
   // Die cursors of the dump, as the placements show them
-  int            cur_index              [ CHANNELS] [MAX_DIES];
-  int            cur_page               [ CHANNELS] [MAX_DIES];
-  int            res_next               [ RESERVES];
-  bit            res_dead               [ RESERVES];
-  int            ppb;
-  int            total_pool;
+  int                         cur_index              [ CHANNELS] [MAX_DIES];
+  int                         cur_page               [ CHANNELS] [MAX_DIES];
+  int                         res_next               [ RESERVES];
+  bit                         res_dead               [ RESERVES];
+  int                         ppb;
+  int                         total_pool;
 
   // Flash dies
-  bit            die_busy               [ CHANNELS] [MAX_DIES];
-  int            die_tag                [ CHANNELS] [MAX_DIES];
-  int            die_addr               [ CHANNELS] [MAX_DIES];
-  int            die_pool_index         [ CHANNELS] [MAX_DIES];
-  int            die_reserve            [ CHANNELS] [MAX_DIES];
-  int            die_seq                [ CHANNELS] [MAX_DIES];
-  int            die_attempt            [ CHANNELS] [MAX_DIES];
-  bit            die_programming        [ CHANNELS] [MAX_DIES];
-  longint        die_done_cycle         [ CHANNELS] [MAX_DIES];
-  bit            die_fail               [ CHANNELS] [MAX_DIES];
-  fill_e         die_fill               [ CHANNELS] [MAX_DIES];
-  bit            hold_die               [ CHANNELS] [MAX_DIES];
-  bit            hold_all;
+  bit                         die_busy               [ CHANNELS] [MAX_DIES];
+  int                         die_tag                [ CHANNELS] [MAX_DIES];
+  int                         die_addr               [ CHANNELS] [MAX_DIES];
+  int                         die_pool_index         [ CHANNELS] [MAX_DIES];
+  int                         die_reserve            [ CHANNELS] [MAX_DIES];
+  int                         die_seq                [ CHANNELS] [MAX_DIES];
+  int                         die_attempt            [ CHANNELS] [MAX_DIES];
+  bit                         die_programming        [ CHANNELS] [MAX_DIES];
+  longint                     die_done_cycle         [ CHANNELS] [MAX_DIES];
+  bit                         die_fail               [ CHANNELS] [MAX_DIES];
+  fill_e                      die_fill               [ CHANNELS] [MAX_DIES];
+  bit                         hold_die               [ CHANNELS] [MAX_DIES];
+  bit                         hold_all;
 
   // Channel queues
-  program_t      prog_wait              [ CHANNELS] [       $];
-  read_op_t      read_q                 [ CHANNELS] [       $];
-  status_t       sts_q                  [ CHANNELS] [       $];
-  read_pending_t read_pending           [ CHANNELS] [       $];
-  bit            sts_taken              [ CHANNELS];
-  bit            fr_taken               [ CHANNELS];
+  program_t                   prog_wait              [ CHANNELS] [       $];
+  read_op_t                   read_q                 [ CHANNELS] [       $];
+  status_t                    sts_q                  [ CHANNELS] [       $];
+  read_pending_t              read_pending           [ CHANNELS] [       $];
+  bit                         sts_taken              [ CHANNELS];
+  bit                         fr_taken               [ CHANNELS];
 
   // Page store, kept across resets and cleared at ARM like erased blocks
-  fill_e         store_fill             [int];
-  int            store_seq              [int];
-  int            store_attempt          [int];
-  int            block_last             [int];
+  fill_e                      store_fill             [int];
+  int                         store_seq              [int];
+  int                         store_attempt          [int];
+  int                         block_last             [int];
 
   // Page jobs of the dump, by sequence number
-  bit            job_known              [MAX_PAGES];
-  page_job_t     job_tab                [MAX_PAGES];
-  job_state_e    job_state              [MAX_PAGES];
-  int            job_headers            [MAX_PAGES];
-  int            job_programs           [MAX_PAGES];
-  int            job_fails              [MAX_PAGES];
-  int            job_dones              [MAX_PAGES];
-  int            job_addr               [MAX_PAGES];
-  int            job_good_attempt       [MAX_PAGES];
-  longint        job_status_cycle       [MAX_PAGES];
-  longint        job_place_cycle        [MAX_PAGES];
-  int            jobs_accepted;
-  int            dones_seen;
-  int            waiting_count;
-  int            retarget_count;
-  int            active_jobs;
-  int            unknown_programs;
-  longint        last_change;
-  longint        last_accept;
-  longint        increase_cycle;
-  bit            free_check_on;
-  bit            idle_check_on;
-  int            free_reported_seen;
-  int            free_reported_expected;
-  int            abandon_ceiling;
-  longint        abandon_deadline;
-  bit            abandon_pending;
-  int            fails_seen;
-  int            ev_prog_fail;
-  int            ev_die_retired;
-  int            ev_unplaced;
-  int            place_die              [        $];
-  int            place_seq              [        $];
-  int            program_log_die        [        $];
-  int            program_log_addr       [        $];
-  int            program_log_seq        [        $];
+  bit                         job_known              [MAX_PAGES];
+  page_job_t                  job_tab                [MAX_PAGES];
+  job_state_e                 job_state              [MAX_PAGES];
+  int                         job_headers            [MAX_PAGES];
+  int                         job_programs           [MAX_PAGES];
+  int                         job_fails              [MAX_PAGES];
+  int                         job_dones              [MAX_PAGES];
+  int                         job_addr               [MAX_PAGES];
+  int                         job_good_attempt       [MAX_PAGES];
+  longint                     job_status_cycle       [MAX_PAGES];
+  longint                     job_place_cycle        [MAX_PAGES];
+  int                         jobs_accepted;
+  int                         dones_seen;
+  int                         waiting_count;
+  int                         retarget_count;
+  int                         active_jobs;
+  int                         unknown_programs;
+  longint                     last_change;
+  longint                     last_accept;
+  longint                     increase_cycle;
+  bit                         free_check_on;
+  bit                         idle_check_on;
+  int                         free_reported_seen;
+  int                         free_reported_expected;
+  int                         abandon_ceiling;
+  longint                     abandon_deadline;
+  bit                         abandon_pending;
+  int                         fails_seen;
+  int                         ev_prog_fail;
+  int                         ev_die_retired;
+  int                         ev_unplaced;
+  int                         place_die              [        $];
+  int                         place_seq              [        $];
+  int                         program_log_die        [        $];
+  int                         program_log_addr       [        $];
+  int                         program_log_seq        [        $];
 
   // Lanes
-  lane_page_t    lane_hdr_q             [    LANES] [       $];
-  read_job_t     lane_rj_q              [    LANES] [       $];
-  bit            lane_active            [    LANES];
-  lane_page_t    lane_cur               [    LANES];
-  int            lane_beat              [    LANES];
-  bit            lane_taken             [    LANES];
+  lane_page_t                 lane_hdr_q             [    LANES] [       $];
+  read_job_t                  lane_rj_q              [    LANES] [       $];
+  bit                         lane_active            [    LANES];
+  lane_page_t                 lane_cur               [    LANES];
+  int                         lane_beat              [    LANES];
+  bit                         lane_taken             [    LANES];
 
   // Read path
-  // Per decoder its full and trailer reads in command order, the kinds fq
-  // reported, and whether a codeword is under way
-  stream_t       full_q                 [ DECODERS] [       $];
-  stream_t       trailer_q              [ DECODERS] [       $];
-  bit            kind_q                 [ DECODERS] [       $];
-  bit            cw_open                [ DECODERS];
-  bit            cw_trailer             [ DECODERS];
-  bit            page_open              [ DECODERS];
-  int            page_reads             [ DECODERS];
-  int            pages_done             [ DECODERS];
-  read_req_t     rreq_q                 [        $];
-  bit            rreq_taken;
-  read_req_t     preq_q                 [        $];
-  bit            preq_taken             [ DECODERS];
-  int            reads_accepted;
-  int            reads_delivered;
-  int            read_status_open;
-  longint        req_open               [int];
-  bit            read_idle_reported;
+  // Commanded full and trailer reads not yet started at a decoder, the read
+  // of each kind under way at each decoder, the owners fq reported, and
+  // whether a codeword is under way
+  stream_t                    full_q                 [        $];
+  stream_t                    trailer_q              [        $];
+  stream_t                    full_cur               [ DECODERS];
+  stream_t                    trailer_cur            [ DECODERS];
+  bit                         full_busy              [ DECODERS];
+  bit                         trailer_busy           [ DECODERS];
+  read_tag_t                  kind_q                 [ DECODERS] [       $];
+  bit                         cw_open                [ DECODERS];
+  read_tag_t                  cw_owner               [ DECODERS];
+  read_req_t                  rreq_q                 [        $];
+  bit                         rreq_taken;
+  int                         reads_accepted;
+  int                         reads_delivered;
+  int                         read_status_open;
+  longint                     req_open               [int];
+  bit                         read_idle_reported;
+  int                         reads_dropped;
+  int                         drop_commands;
+  bit                         prev_rcmd_hold;
+  flash_cmd_t                 prev_rcmd;
+  logic          [CHAN_W-1:0] prev_rcmd_chan;
 
   // Job source
   typedef struct {
@@ -402,6 +401,9 @@ module tb_psb_fq #(
   int                      seen_turned_looks = 0;
   int                      seen_held_reads = 0;
   int                      seen_held_read_hits = 0;
+  int                      seen_reads_dropped = 0;
+  int                      seen_drop_takes = 0;
+  int                      seen_hidden_commands = 0;
   logic                    held_read_r = 1'b0;
   int                      held_read_chan_r = 0;
 
@@ -493,6 +495,7 @@ module tb_psb_fq #(
     case_count_above_16();
     case_count_write_in_refill();
     case_reads_beside_dump();
+    case_read_drop();
     case_seal_retarget();
     case_seal_three_fails();
     case_seal_four_fails();
