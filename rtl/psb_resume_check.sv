@@ -1,6 +1,6 @@
 // Receive side of the resume engine, one per decoder. The decoder carries one
-// full read and one trailer read at a time, a codeword at a time, and fq tells
-// us which of the two each codeword belongs to. We run the payload and header
+// full read and one trailer read at a time, a codeword at a time, and fq tags
+// each codeword with its read's kind and die. We run the payload and header
 // CRCs as the beats stream past, count the zero bits of a trailer for the
 // erased test and pick the page CRC list, not-placed bits and chain links out
 // of a seal payload. The links of the last seal read, kept outside and shared
@@ -24,16 +24,10 @@ module psb_resume_check
     input logic i_clk,
     input logic i_rst_n,
 
-    // reads handed to fq for this decoder
-    input logic i_issue_full,
-    input logic i_issue_seal,
-    input logic i_issue_page,
-    input logic i_issue_trailer,
-
-    // kind of each codeword, in decoder order
-    input  logic i_kind_valid,
-    output logic o_kind_ready,
-    input  logic i_kind_trailer,
+    // owner of each codeword, in decoder order
+    input  logic      i_kind_valid,
+    output logic      o_kind_ready,
+    input  read_tag_t i_kind,
 
     // header and seal checks
     input logic [GEN_W-1:0] i_gen_min,
@@ -76,21 +70,12 @@ module psb_resume_check
 );
 
   localparam int WORD_W = $clog2(PAYLOAD_BEATS);
-  localparam int OUTSTANDING_W = 6;
-  localparam int READS = 4;
   localparam int KINDS = 2;
-  localparam int TRAILER_COUNT_W = 2;
   localparam int TRAILER_WORD_W = 4;
   localparam int ERASED_ZEROS = 16;
   localparam int ZERO_COUNT_W = $clog2(TRAILER_MSG_BITS + 1);
   localparam int HEADER_CRC_WORD = TRAILER_MSG_BEATS - 1;
   localparam int LINK_COUNT_LSB = 35;
-
-  typedef struct packed {
-    logic full;
-    logic seal;
-    logic page;
-  } read_t;
 
   function automatic logic [6:0] count_ones(logic [BEAT_W-1:0] word);
     logic [7:0][3:0] byte_count;
@@ -120,21 +105,12 @@ module psb_resume_check
     return (BEAT_W'(1) << left[5:0]) - BEAT_W'(1);
   endfunction
 
-  // full reads issued to this decoder, oldest first, and its trailer reads
-  read_t issue_read;
-  logic reads_push_ready;
-  logic full_active;
-  read_t head;
-  logic seal_r;
-  logic [TRAILER_COUNT_W-1:0] trailers_r;
-  logic [TRAILER_COUNT_W-1:0] trailers_nxt;
+  // owner of the codeword at the decoder output
   logic kind_valid;
+  read_tag_t cw_tag;
   logic cw_trailer;
-  read_t s1_read_r;
-  // a read's length is not needed past its last beat
-  /* verilator lint_off UNUSEDSIGNAL */
-  read_t finish_read_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  read_tag_t s1_tag_r;
+  read_tag_t finish_tag_r;
 
   // receive position
   logic [4:0] codeword_r;
@@ -143,8 +119,6 @@ module psb_resume_check
   logic [PAGE_BEAT_W-1:0] beat_nxt;
   logic [TRAILER_WORD_W-1:0] trailer_beat_r;
   logic [TRAILER_WORD_W-1:0] trailer_beat_nxt;
-  logic [OUTSTANDING_W-1:0] outstanding_r;
-  logic [OUTSTANDING_W-1:0] outstanding_nxt;
   logic held;
   logic take;
   logic take_last;
@@ -160,6 +134,7 @@ module psb_resume_check
   logic s1_fail_r;
   logic s1_final_r;
   logic s1_payload_r;
+  logic s1_seal_r;
   logic [WORD_W-1:0] s1_word_r;
   logic s1_start;
   logic s1_short_start;
@@ -207,49 +182,29 @@ module psb_resume_check
   logic [LINK_COUNT_W-1:0] s1_link_count;
   logic link_ok;
 
-  // Full reads in issue order
-  assign issue_read = '{full: 1'b1, seal: i_issue_seal, page: i_issue_page};
-
-  psb_fifo #(
-      .WIDTH($bits(read_t)),
-      .DEPTH(READS)
-  ) u_reads (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_issue_full),
-      .o_push_ready(reads_push_ready),
-      .i_push_data (issue_read),
-      .o_pop_valid (full_active),
-      .i_pop_ready (take_final_full),
-      .o_pop_data  (head),
-      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .o_count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign seal_r = head.seal;
-
-  // Codeword kinds, taken into a queue of our own. Its ready comes from the
+  // Codeword tags, taken into a queue of our own. Its ready comes from the
   // fill level alone, so neither fq's kind valid nor the decoder's message
-  // valid reaches a ready of either unit in the same cycle. A kind enters
-  // the decoder with the first beat of its codeword, far ahead of the
-  // message, so two entries keep up with back-to-back codewords.
+  // valid reaches a ready of either unit in the same cycle. A tag is sent
+  // when its codeword enters the decoder, far ahead of the message, so two
+  // entries keep up with back-to-back codewords.
   psb_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(read_tag_t)),
       .DEPTH(KINDS)
   ) u_kinds (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_kind_valid),
       .o_push_ready(o_kind_ready),
-      .i_push_data (i_kind_trailer),
+      .i_push_data (i_kind),
       .o_pop_valid (kind_valid),
       .i_pop_ready (take_last),
-      .o_pop_data  (cw_trailer),
+      .o_pop_data  (cw_tag),
       /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign cw_trailer = cw_tag.kind == RK_TRAILER;
 
   // Beats stop while a verdict waits to be taken. A read is at least 16
   // beats long, so the next verdict never catches up with a held one.
@@ -264,13 +219,10 @@ module psb_resume_check
     codeword_nxt     = codeword_r;
     beat_nxt         = beat_r;
     trailer_beat_nxt = trailer_beat_r;
-    trailers_nxt     = trailers_r;
-    outstanding_nxt  = outstanding_r - OUTSTANDING_W'(take_last);
 
     // a trailer read's codeword leaves the full read's position alone
     if (take && cw_trailer) begin
       trailer_beat_nxt = i_msg_last ? '0 : trailer_beat_r + 1'b1;
-      if (i_msg_last) trailers_nxt = trailers_nxt - 1'b1;
     end
     if (take && !cw_trailer) begin
       beat_nxt = beat_r + 1'b1;
@@ -280,18 +232,12 @@ module psb_resume_check
       beat_nxt     = '0;
       codeword_nxt = '0;
     end
-
-    if (i_issue_full) begin
-      outstanding_nxt = outstanding_nxt + OUTSTANDING_W'(CHUNKS + 1);
-    end
-    if (i_issue_trailer) begin
-      outstanding_nxt = outstanding_nxt + OUTSTANDING_W'(1);
-      trailers_nxt    = trailers_nxt + 1'b1;
-    end
   end
 
-  // idle once the last verdict is taken, so a stop never leaves one behind
-  assign o_idle = (outstanding_r == '0) && !s1_valid_r && !finish_r && !o_res_valid;
+  // Idle once the last verdict is taken, so a stop never leaves one behind.
+  // Codewords still before the decoder are fq's to report.
+  assign o_idle = !kind_valid && !s1_valid_r && !finish_r && !o_res_valid && !o_crc_we &&
+      !o_unplaced_we;
 
   // Beat register
   always_ff @(posedge i_clk) begin
@@ -312,6 +258,7 @@ module psb_resume_check
       s1_fail_r <= i_msg_fail;
       s1_final_r <= take_final;
       s1_payload_r <= !cw_trailer && !beat_r[PAGE_BEAT_W-1];
+      s1_seal_r <= cw_tag.kind == RK_SEAL;
       s1_word_r <= cw_trailer ? WORD_W'(trailer_beat_r) : beat_r[WORD_W-1:0];
     end
   end
@@ -329,12 +276,12 @@ module psb_resume_check
   assign s1_header_word = s1_word_r & WORD_W'(TRAILER_MSG_BEATS - 1);
   assign crc_word = s1_word_r - WORD_W'(SEAL_WORD_CRC);
   assign unplaced_word = s1_word_r - WORD_W'(SEAL_WORD_UNPLACED);
-  assign s1_in_crc_list = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_CRC)) &&
+  assign s1_in_crc_list = s1_payload_r && s1_seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_CRC)) &&
       (32'(crc_word) < CRC_WORDS);
-  assign s1_in_unplaced = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_UNPLACED)) &&
+  assign s1_in_unplaced = s1_payload_r && s1_seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_UNPLACED)) &&
       (32'(unplaced_word) < UNPLACED_WORDS);
   assign link_word = s1_word_r - WORD_W'(SEAL_WORD_LINKS);
-  assign s1_in_links = s1_payload_r && seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_LINKS)) &&
+  assign s1_in_links = s1_payload_r && s1_seal_r && (s1_word_r >= WORD_W'(SEAL_WORD_LINKS)) &&
       (32'(link_word) < CHAIN_LINKS);
   assign s1_link = link_word[LINK_IW-1:0];
   assign s1_link_count = s1_data_r[LINK_COUNT_LSB+:LINK_COUNT_W];
@@ -356,7 +303,7 @@ module psb_resume_check
   end
 
   // Link writes of a seal, taken into the shared links a cycle later
-  assign o_link_count_we = s1_valid_r && s1_payload_r && seal_r &&
+  assign o_link_count_we = s1_valid_r && s1_payload_r && s1_seal_r &&
       (s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1));
   assign o_link_count = s1_link_count;
   assign o_link_we = s1_valid_r && s1_in_links;
@@ -389,10 +336,10 @@ module psb_resume_check
       if (s1_last_r && s1_fail_r) begin
         chunk_fails_r <= chunk_fails_r + 1'b1;
       end
-      if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER)) begin
+      if (s1_seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER)) begin
         seal_head_ok_r <= (s1_data_r[31:0] == SEAL_MAGIC) && (s1_data_r[63:32] == i_candidate);
       end
-      if (seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
+      if (s1_seal_r && s1_word_r == WORD_W'(SEAL_WORD_HEADER + 1)) begin
         seal_pages_r <= s1_data_r[31:0];
         if (s1_link_count == '0 || 32'(s1_link_count) > CHAIN_LINKS) links_ok_r <= 1'b0;
       end
@@ -457,16 +404,17 @@ module psb_resume_check
   assign seal_ok = seal_head_ok_r && links_ok_r && (seal_pages_r < 32'(MAX_PAGES)) &&
       (seal_pages_r[SEQ_W-1:0] == seq);
 
-  // The read's kind leaves the queue with its final beat, so it is carried
+  // The read's tag leaves the queue with its final beat, so it is carried
   // along to the verdict.
   always_ff @(posedge i_clk) begin
-    if (take_final) s1_read_r <= cw_trailer ? '0 : head;
-    if (s1_valid_r && s1_final_r) finish_read_r <= s1_read_r;
+    if (take_final) s1_tag_r <= cw_tag;
+    if (s1_valid_r && s1_final_r) finish_tag_r <= s1_tag_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (finish_r) begin
-      o_res.page         <= finish_read_r.page;
+      o_res.kind         <= finish_tag_r.kind;
+      o_res.place        <= {finish_tag_r.chan, finish_tag_r.die};
       o_res.erased       <= trailer_fail_r && (zeros_r <= ZERO_COUNT_W'(ERASED_ZEROS));
       o_res.trailer_fail <= trailer_fail_r;
       o_res.header_ok    <= !trailer_fail_r && magic_ok && header_crc_ok_r;
@@ -491,8 +439,6 @@ module psb_resume_check
       codeword_r      <= '0;
       beat_r          <= '0;
       trailer_beat_r  <= '0;
-      trailers_r      <= '0;
-      outstanding_r   <= '0;
       count_pending_r <= 1'b0;
       finish_r        <= 1'b0;
       o_res_valid     <= 1'b0;
@@ -502,8 +448,6 @@ module psb_resume_check
       codeword_r      <= codeword_nxt;
       beat_r          <= beat_nxt;
       trailer_beat_r  <= trailer_beat_nxt;
-      trailers_r      <= trailers_nxt;
-      outstanding_r   <= outstanding_nxt;
       count_pending_r <= s1_valid_r && s1_in_unplaced;
       finish_r        <= s1_valid_r && s1_final_r;
       o_res_valid     <= finish_r || held;
@@ -520,27 +464,27 @@ module psb_resume_check
   assert property (p_quiet_in_reset)
   else $error("psb_resume_check ready high in reset");
 
-  property p_reads_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue_full |-> reads_push_ready;
+  property p_beats_tagged;
+    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> kind_valid;
   endproperty
-  a_reads_room :
-  assert property (p_reads_room)
-  else $error("psb_resume_check more reads issued than its queue holds");
+  a_beats_tagged :
+  assert property (p_beats_tagged)
+  else $error("psb_resume_check message beat with no codeword tag");
 
-  property p_received_within_issued;
-    @(posedge i_clk) disable iff (!i_rst_n) take_last |-> outstanding_r != '0;
-  endproperty
-  a_received_within_issued :
-  assert property (p_received_within_issued)
-  else $error("psb_resume_check more codewords received than issued");
+  // every codeword of a full read carries the tag of its first one
+  read_tag_t sva_full_tag_r;
 
-  property p_beats_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> kind_valid &&
-        (cw_trailer ? trailers_r != '0 : full_active);
+  always_ff @(posedge i_clk) begin
+    if (take && !cw_trailer && beat_r == '0 && codeword_r == '0) sva_full_tag_r <= cw_tag;
+  end
+
+  property p_full_tag_steady;
+    @(posedge i_clk) disable iff (!i_rst_n) take && !cw_trailer && (beat_r != '0 || codeword_r != '0)
+        |-> cw_tag == sva_full_tag_r;
   endproperty
-  a_beats_expected :
-  assert property (p_beats_expected)
-  else $error("psb_resume_check message beat with no read in flight");
+  a_full_tag_steady :
+  assert property (p_full_tag_steady)
+  else $error("psb_resume_check full read changed its tag midway");
 
   // a held verdict is never overwritten
   property p_verdict_held;
@@ -573,28 +517,22 @@ module psb_resume_check
 
   // a seal that passes carries one to four links
   property p_seal_links;
-    @(posedge i_clk) disable iff (!i_rst_n) finish_r && finish_read_r.seal && seal_ok |->
+    @(posedge i_clk) disable iff (!i_rst_n) finish_r && finish_tag_r.kind == RK_SEAL && seal_ok |->
         i_links.count != '0 && 32'(i_links.count) <= CHAIN_LINKS;
   endproperty
   a_seal_links :
   assert property (p_seal_links)
   else $error("psb_resume_check seal with %0d links passed", i_links.count);
 
-  // two full reads and a trailer read, at most
-  property p_outstanding_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= 2 * (CHUNKS + 1) + 1;
-  endproperty
-  // the scan keeps one read of its own in flight
-  property p_one_trailer;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue_trailer |-> trailers_r == '0;
-  endproperty
-  a_one_trailer :
-  assert property (p_one_trailer)
-  else $error("psb_resume_check second trailer read issued while one is in flight");
+  a_known_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind_valid |-> i_kind.kind inside {RK_TRAILER, RK_SEAL, RK_PAGE})
+  else $error("psb_resume_check codeword tag of unknown kind");
 
-  a_outstanding_bound :
-  assert property (p_outstanding_bound)
-  else $error("psb_resume_check outstanding codewords above two pages");
+  // a trailer read between two chunks of a page
+  c_trailer_inside_page :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && cw_trailer && (beat_r != '0 || codeword_r != '0));
 `endif
 
 endmodule

@@ -1,366 +1,330 @@
-// Page reads of pass 2. The walk hands us each page it wants read in full,
-// and we keep it in a slot until its verdict has been recorded or counted.
-// Every decoder without an open page read gets the next waiting page whose
-// channel has no page read open, so the decoders work side by side whatever
-// the other is doing. One page is picked a cycle and shown to fq on the port
-// of its decoder, and the read stays open until fq has taken its status.
+// Page verdicts of pass 2. The walk hands us each page it wants read in full,
+// and we hold it in the slot of its die until the verdict of that read. We
+// take one verdict at a time and run it through a few steps: read the slot,
+// look up the seal's CRC and the page table entry, then write the entry when
+// the copy passes and sits lower in the scan than the stored one. Every page
+// table update goes through this one path, so the result is the same in
+// whatever order the verdicts come.
 module psb_resume_fetch
   import psb_pkg::*;
   import psb_resume_pkg::*;
-#(
-    parameter  int DECODERS   = 1,
-    localparam int DECODER_IW = (DECODERS > 1) ? $clog2(DECODERS) : 1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic              i_drain,
-    input logic              i_walk_idle,
-    input logic [CHAN_W-1:0] i_walk_chan,
-
-    // page reads through fq, a port for each decoder
-    output logic        [DECODERS-1:0] o_preq_valid,
-    input  logic        [DECODERS-1:0] i_preq_ready,
-    output flash_addr_t [DECODERS-1:0] o_preq_addr,
-    output logic        [DECODERS-1:0] o_issue,
-    input  logic        [DECODERS-1:0] i_page_done,
-    output logic        [DECODERS-1:0] o_open,
+    input logic i_clear,
+    input logic i_drain,
 
     // pages the walk wants
-    input  logic                    i_push,
-    output logic                    o_push_ready,
-    input  flash_addr_t             i_push_addr,
-    input  logic        [SEQ_W-1:0] i_push_seq,
-    input  logic        [      7:0] i_push_type,
-    input  logic        [     31:0] i_push_crc,
-    input  logic        [SEQ_W-1:0] i_pending_seq,
-    output logic                    o_pending,
-    output logic                    o_empty,
+    input logic                      i_want,
+    input logic        [PLACE_W-1:0] i_want_place,
+    input logic        [  SEQ_W-1:0] i_want_seq,
+    input logic        [        2:0] i_want_type,
+    input logic                      i_want_earlier,
+    input position_t                 i_want_position,
+    input flash_addr_t               i_want_addr,
+
+    // read requests to fq, to see which wants have their read made
+    input logic      i_rreq_valid,
+    input logic      i_rreq_ready,
+    // only the die of a request is looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input read_req_t i_rreq,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // page verdicts
-    input  logic     [DECODERS-1:0] i_res_valid,
-    output logic     [DECODERS-1:0] o_res_ready,
-    input  verdict_t [DECODERS-1:0] i_res,
+    input  logic     i_res_valid,
+    output logic     o_res_ready,
+    // only the page checks of a verdict are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  verdict_t i_res,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // page table and counters
-    output logic                    o_record,
-    output logic        [SEQ_W-1:0] o_record_seq,
-    output logic        [      2:0] o_record_type,
-    output logic                    o_record_earlier,
-    output flash_addr_t             o_record_addr,
-    output logic                    o_count,
-    output logic                    o_conflict,
-    output logic        [      4:0] o_chunk_fails
+    // to the scan
+    output logic               o_page_done,
+    output logic [PLACE_W-1:0] o_page_done_place,
+    output logic               o_empty,
+    output logic               o_page_found,
+    output logic               o_page_conflict,
+    output logic [        4:0] o_page_chunk_fails,
+
+    // seal CRC of a page, the cycle after the read
+    output logic             o_crc_read,
+    output logic [SEQ_W-1:0] o_crc_seq,
+    input  logic [     31:0] i_crc,
+
+    // page table entry, read then written
+    output logic                        o_page_read,
+    output logic                        o_page_write,
+    output logic            [SEQ_W-1:0] o_page_seq,
+    output manifest_entry_t             o_page_entry,
+    // only the valid bit and position of the stored entry are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  manifest_entry_t             i_page_entry
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int LANE_READS = 2;
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SLOT,
+    ST_WANT,
+    ST_LOOKUP,
+    ST_COMPARE,
+    ST_DECIDE
+  } state_e;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic [2:0]       ptype;
+    logic             earlier;
+    position_t        position;
+    flash_addr_t      addr;
+  } want_t;
 
   // slots
-  logic        [ FETCH_SLOTS-1:0]                   valid_r;
-  logic        [ FETCH_SLOTS-1:0]                   valid_nxt;
-  logic        [ FETCH_SLOTS-1:0]                   issued_r;
-  logic        [ FETCH_SLOTS-1:0]                   issued_nxt;
-  flash_addr_t [ FETCH_SLOTS-1:0]                   addr_r;
-  logic        [ FETCH_SLOTS-1:0][       SEQ_W-1:0] seq_r;
-  logic        [ FETCH_SLOTS-1:0][             7:0] type_r;
-  logic        [ FETCH_SLOTS-1:0][            31:0] crc_r;
-  logic        [ FETCH_SLOTS-1:0]                   chan_busy;
-  logic        [ FETCH_SLOTS-1:0]                   walk_chan;
-  logic        [ FETCH_SLOTS-1:0]                   eligible;
-  logic        [ FETCH_SLOTS-1:0]                   pending;
-  logic        [ FETCH_SLOTS-1:0]                   free;
-  logic        [FETCH_SLOT_W-1:0]                   first;
-  logic        [FETCH_SLOT_W-1:0]                   free_slot;
+  logic      [ PLACES-1:0] valid_r;
+  logic      [ PLACES-1:0] valid_nxt;
+  logic      [ PLACES-1:0] issued_r;
+  logic      [ PLACES-1:0] issued_nxt;
+  logic      [PLACE_W-1:0] request_place;
+  logic                    request_page;
+  want_t                   want_in;
+  want_t                   slot_rdata;
 
-  // decoders and their offers
-  logic        [    DECODERS-1:0]                   open_r;
-  logic        [    DECODERS-1:0]                   open_nxt;
-  logic        [    DECODERS-1:0][FETCH_SLOT_W-1:0] open_slot_r;
-  logic        [    DECODERS-1:0][      CHAN_W-1:0] open_chan_r;
-  logic        [    DECODERS-1:0]                   lane_push_ready;
-  logic        [    DECODERS-1:0]                   can_take;
-  logic        [  DECODER_IW-1:0]                   free_dec;
-  logic                                             pick;
-  logic        [    DECODERS-1:0]                   offer_r;
-  logic        [    DECODERS-1:0]                   offer_nxt;
-  logic        [    DECODERS-1:0]                   accept;
+  // verdict in process
+  state_e                  state_r;
+  state_e                  state_nxt;
+  logic                    take;
+  logic      [PLACE_W-1:0] place_r;
+  logic                    decoded_r;
+  logic      [       31:0] res_crc_r;
+  logic      [        4:0] chunk_fails_r;
+  logic                    drop_r;
+  want_t                   want_r;
+  logic                    crc_ok_r;
+  logic                    stored_valid_r;
+  position_t               stored_position_r;
+  logic                    decide;
+  logic                    pass;
+  logic                    lower;
 
-  // verdicts
-  logic        [    DECODERS-1:0]                   lane_valid;
-  logic        [    DECODERS-1:0][FETCH_SLOT_W-1:0] lane_slot;
-  logic                                             res_take;
-  logic        [  DECODER_IW-1:0]                   res_lane;
-  logic        [FETCH_SLOT_W-1:0]                   done_slot;
-  // only the page checks of a verdict are looked at
-  /* verilator lint_off UNUSEDSIGNAL */
-  verdict_t                                         res;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             good;
+  // Slot contents, one entry a die
+  assign want_in = '{
+          seq: i_want_seq,
+          ptype: i_want_type,
+          earlier: i_want_earlier,
+          position: i_want_position,
+          addr: i_want_addr
+      };
 
-  // Slot picks, from registered state only. A channel is busy while a
-  // decoder's page read on it is open. That is tracked by decoder and not by
-  // slot, because a verdict can free its slot before fq has taken the read's
-  // status, and the slot can take a new page meanwhile.
-  always_comb begin
-    for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
-      chan_busy[slot] = 1'b0;
-      for (int decoder = 0; decoder < DECODERS; decoder++) begin
-        if (open_r[decoder] && open_chan_r[decoder] == addr_r[slot].chan) begin
-          chan_busy[slot] = 1'b1;
-        end
-      end
-      // the walk's own channel waits while the walk moves on
-      walk_chan[slot] = !i_walk_idle && addr_r[slot].chan == i_walk_chan;
-      eligible[slot]  = valid_r[slot] && !issued_r[slot] && !chan_busy[slot] && !walk_chan[slot];
-      pending[slot]   = valid_r[slot] && seq_r[slot] == i_pending_seq;
-      free[slot]      = !valid_r[slot];
-    end
-  end
+  psb_ram_1r1w #(
+      .WIDTH($bits(want_t)),
+      .DEPTH(PLACES)
+  ) u_slots (
+      .i_clk  (i_clk),
+      .i_we   (i_want),
+      .i_waddr(i_want_place),
+      .i_wdata(want_in),
+      .i_re   (state_r == ST_SLOT),
+      .i_raddr(place_r),
+      .o_rdata(slot_rdata)
+  );
+
+  // Page reads made for a want
+  assign request_place = {i_rreq.addr.chan, i_rreq.addr.die};
+  assign request_page = i_rreq_valid && i_rreq.kind == RK_PAGE;
+
+  // Verdict steps
+  assign o_res_ready = i_rst_n && state_r == ST_IDLE;
+  assign take = i_res_valid && o_res_ready;
 
   always_comb begin
-    first     = '0;
-    free_slot = '0;
-    for (int slot = FETCH_SLOTS - 1; slot >= 0; slot--) begin
-      if (eligible[slot]) first = FETCH_SLOT_W'(slot);
-      if (free[slot]) free_slot = FETCH_SLOT_W'(slot);
-    end
-  end
-
-  always_comb begin
-    free_dec = '0;
-    for (int decoder = DECODERS - 1; decoder >= 0; decoder--) begin
-      if (can_take[decoder]) free_dec = DECODER_IW'(decoder);
-    end
-  end
-
-  assign can_take = ~open_r & lane_push_ready;
-  assign pick = !i_drain && eligible != '0 && can_take != '0;
-  assign o_pending = pending != '0;
-  assign o_empty = valid_r == '0;
-  assign o_push_ready = (free != '0) && !i_drain;
-  assign o_open = open_r;
-
-  // Offers, held until fq takes them
-  always_comb begin
-    offer_nxt = offer_r & ~i_preq_ready;
-    if (pick) offer_nxt[free_dec] = 1'b1;
-  end
-
-  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_offer
-    assign o_preq_valid[decoder] = i_rst_n && offer_r[decoder];
-    assign o_preq_addr[decoder]  = addr_r[open_slot_r[decoder]];
-  end
-
-  assign accept  = o_preq_valid & i_preq_ready;
-  assign o_issue = accept;
-
-  // Verdicts, one a cycle, lowest decoder first
-  always_comb begin
-    res_lane = '0;
-    for (int lane = DECODERS - 1; lane >= 0; lane--) begin
-      if (i_res_valid[lane]) res_lane = DECODER_IW'(lane);
-    end
-  end
-
-  assign res_take = i_res_valid != '0;
-  assign res = i_res[res_lane];
-  assign done_slot = lane_slot[res_lane];
-
-  always_comb begin
-    o_res_ready = '0;
-    o_res_ready[res_lane] = res_take;
-  end
-
-  assign good = (res.chunk_fails == '0) && res.header_ok && res.crc_match &&
-      (res.crc == crc_r[done_slot]) && res.link_match && (res.seq == seq_r[done_slot]) &&
-      (res.page_type == type_r[done_slot]);
-
-  // Verdicts that come back after a stop are dropped.
-  assign o_count = res_take && !i_drain;
-  assign o_record = o_count && good;
-  assign o_conflict = o_count && !good;
-  assign o_chunk_fails = res.chunk_fails;
-  assign o_record_seq = seq_r[done_slot];
-  assign o_record_type = type_r[done_slot][2:0];
-  assign o_record_earlier = res.link_earlier;
-  assign o_record_addr = addr_r[done_slot];
-
-  // Slots of each decoder's page reads, in offer order
-  for (genvar lane = 0; lane < DECODERS; lane++) begin : g_lane
-    psb_fifo #(
-        .WIDTH(FETCH_SLOT_W),
-        .DEPTH(LANE_READS)
-    ) u_slots (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push_valid(pick && free_dec == DECODER_IW'(lane)),
-        .o_push_ready(lane_push_ready[lane]),
-        .i_push_data (first),
-        .o_pop_valid (lane_valid[lane]),
-        .i_pop_ready (o_res_ready[lane]),
-        .o_pop_data  (lane_slot[lane]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .o_count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  // Slot and decoder state. A picked page is open from the pick, so its
-  // channel and decoder are taken before the offer is seen.
-  always_comb begin
-    valid_nxt  = valid_r;
-    issued_nxt = issued_r;
-    open_nxt   = open_r & ~i_page_done;
-    if (pick) begin
-      issued_nxt[first]  = 1'b1;
-      open_nxt[free_dec] = 1'b1;
-    end
-    if (res_take) begin
-      valid_nxt[done_slot]  = 1'b0;
-      issued_nxt[done_slot] = 1'b0;
-    end
-    if (i_push && o_push_ready) begin
-      valid_nxt[free_slot]  = 1'b1;
-      issued_nxt[free_slot] = 1'b0;
-    end
-    // a stop drops the pages not yet offered
-    if (i_drain) begin
-      for (int slot = 0; slot < FETCH_SLOTS; slot++) begin
-        if (!issued_nxt[slot]) valid_nxt[slot] = 1'b0;
-      end
-    end
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_IDLE:    if (take) state_nxt = ST_SLOT;
+      ST_SLOT:    state_nxt = ST_WANT;
+      ST_WANT:    state_nxt = ST_LOOKUP;
+      ST_LOOKUP:  state_nxt = ST_COMPARE;
+      ST_COMPARE: state_nxt = ST_DECIDE;
+      ST_DECIDE:  state_nxt = ST_IDLE;
+      default:    state_nxt = ST_IDLE;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_push && o_push_ready) begin
-      addr_r[free_slot] <= i_push_addr;
-      seq_r[free_slot]  <= i_push_seq;
-      type_r[free_slot] <= i_push_type;
-      crc_r[free_slot]  <= i_push_crc;
+    if (take) begin
+      place_r       <= i_res.place;
+      decoded_r     <= i_res.chunk_fails == '0 && !i_res.trailer_fail;
+      res_crc_r     <= i_res.crc;
+      chunk_fails_r <= i_res.chunk_fails;
+      drop_r        <= i_drain;
     end
-    if (pick) begin
-      open_slot_r[free_dec] <= first;
-      open_chan_r[free_dec] <= addr_r[first].chan;
+    if (state_r == ST_WANT) begin
+      want_r <= slot_rdata;
+    end
+    if (state_r == ST_COMPARE) begin
+      crc_ok_r <= i_crc == res_crc_r;
+      stored_valid_r    <= i_page_entry.valid;
+      stored_position_r <= i_page_entry.position;
+    end
+  end
+
+  // Table reads and the write
+  assign o_crc_read = state_r == ST_LOOKUP && !drop_r;
+  assign o_crc_seq = want_r.seq;
+  assign o_page_read = o_crc_read;
+  assign o_page_seq = want_r.seq;
+
+  assign decide = state_r == ST_DECIDE;
+  assign pass = decoded_r && crc_ok_r;
+  assign lower = want_r.position < stored_position_r;
+
+  assign o_page_write = decide && !drop_r && pass && (!stored_valid_r || lower);
+  assign o_page_entry = '{
+          valid: 1'b1,
+          ptype: want_r.ptype,
+          earlier: want_r.earlier,
+          addr: want_r.addr,
+          position: want_r.position
+      };
+
+  assign o_page_found = decide && !drop_r && pass && !stored_valid_r;
+  assign o_page_conflict = decide && !drop_r && !pass;
+  assign o_page_chunk_fails = chunk_fails_r;
+  assign o_page_done = decide;
+  assign o_page_done_place = place_r;
+
+  assign o_empty = valid_r == '0 && state_r == ST_IDLE;
+
+  // Slot state. A stop drops the wants whose read was never asked for,
+  // because the walk that would have asked has gone.
+  always_comb begin
+    valid_nxt  = valid_r;
+    issued_nxt = issued_r;
+    if (request_page && i_rreq_ready) issued_nxt[request_place] = 1'b1;
+    if (decide) valid_nxt[place_r] = 1'b0;
+    if (i_drain) begin
+      for (int place = 0; place < PLACES; place++) begin
+        if (!issued_r[place] && !(request_page && request_place == PLACE_W'(place))) begin
+          valid_nxt[place] = 1'b0;
+        end
+      end
+    end
+    if (i_clear) valid_nxt = '0;
+    if (i_want) begin
+      valid_nxt[i_want_place]  = 1'b1;
+      issued_nxt[i_want_place] = 1'b0;
     end
   end
 
   // Control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      state_r  <= ST_IDLE;
       valid_r  <= '0;
       issued_r <= '0;
-      open_r   <= '0;
-      offer_r  <= '0;
     end else begin
+      state_r  <= state_nxt;
       valid_r  <= valid_nxt;
       issued_r <= issued_nxt;
-      open_r   <= open_nxt;
-      offer_r  <= offer_nxt;
     end
   end
 
 `ifndef SYNTHESIS
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> o_preq_valid == '0 && (o_res_ready == '0 || i_res_valid != '0);
+    @(posedge i_clk) !i_rst_n |-> !o_res_ready;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
-  else $error("psb_resume_fetch read offered out of reset");
+  else $error("psb_resume_fetch ready high in reset");
 
-  for (genvar decoder = 0; decoder < DECODERS; decoder++) begin : g_sva_port
-    a_preq_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_preq_valid[decoder] && !i_preq_ready[decoder] |=> o_preq_valid[decoder] &&
-        $stable(
-        o_preq_addr[decoder]
-    ))
-    else $error("psb_resume_fetch page read request dropped or changed while waiting");
-  end
-
-  // an offer only to a decoder whose last page read is closed
-  property p_offer_sound;
-    @(posedge i_clk) disable iff (!i_rst_n) (offer_r & ~open_r) == '0 && (o_preq_valid & ~$past(
-        o_preq_valid
-    ) & $past(
-        open_r
-    )) == '0;
+  property p_verdict_page;
+    @(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> i_res.kind == RK_PAGE;
   endproperty
-  a_offer_sound :
-  assert property (p_offer_sound)
-  else $error("psb_resume_fetch page read offered to a decoder with one open");
+  a_verdict_page :
+  assert property (p_verdict_page)
+  else $error("psb_resume_fetch verdict of kind %0d", i_res.kind);
 
-  // A decoder without a page read never waits while a page could go to it
-  property p_decoder_fed;
-    @(posedge i_clk) disable iff (!i_rst_n) can_take != '0 && eligible != '0 && !i_drain |-> pick;
+  property p_verdict_held_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> valid_r[i_res.place] && issued_r[i_res.place];
   endproperty
-  a_decoder_fed :
-  assert property (p_decoder_fed)
-  else $error("psb_resume_fetch decoder left idle with a page read waiting");
+  a_verdict_held_slot :
+  assert property (p_verdict_held_slot)
+  else $error("psb_resume_fetch verdict for place %0d, which holds no read", i_res.place);
 
-  property p_verdict_known;
-    @(posedge i_clk) disable iff (!i_rst_n) res_take |-> lane_valid[res_lane] &&
-        issued_r[done_slot] && valid_r[done_slot];
+  property p_want_free_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_want |-> !valid_r[i_want_place];
   endproperty
-  a_verdict_known :
-  assert property (p_verdict_known)
-  else $error("psb_resume_fetch page verdict with no page read on its decoder");
+  a_want_free_slot :
+  assert property (p_want_free_slot)
+  else $error("psb_resume_fetch want for place %0d, whose slot is held", i_want_place);
 
-  property p_done_known;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_page_done & ~open_r) == '0 &&
-        (i_page_done & offer_r) == '0;
+  property p_want_place;
+    @(posedge i_clk) disable iff (!i_rst_n) i_want |->
+        i_want_place == {i_want_addr.chan, i_want_addr.die} &&
+        i_want_position.page == i_want_addr.page;
   endproperty
-  a_done_known :
-  assert property (p_done_known)
-  else $error("psb_resume_fetch page read done on a decoder with none taken by fq");
+  a_want_place :
+  assert property (p_want_place)
+  else $error("psb_resume_fetch want whose address is not its place and position");
 
-  // one copy of a sequence number at a time, so the first good copy wins
-  property p_one_copy;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_push_ready &&
-        i_pending_seq == i_push_seq && !o_pending;
+  // a page read only for a want, once
+  property p_read_wanted;
+    @(posedge i_clk) disable iff (!i_rst_n) request_page && i_rreq_ready |->
+        valid_r[request_place] && !issued_r[request_place];
   endproperty
-  a_one_copy :
-  assert property (p_one_copy)
-  else $error("psb_resume_fetch page %0d pushed while a copy is pending", i_push_seq);
+  a_read_wanted :
+  assert property (p_read_wanted)
+  else $error("psb_resume_fetch page read for place %0d with no want", request_place);
 
-  // page reads open: one a channel
-  for (genvar decoder = 1; decoder < DECODERS; decoder++) begin : g_sva_open
-    for (genvar other = 0; other < decoder; other++) begin : g_other
-      a_open_channels :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          open_r[decoder] && open_r[other] |-> open_chan_r[decoder] != open_chan_r[other])
-      else $error("psb_resume_fetch two page reads open on channel %0d", open_chan_r[decoder]);
-    end
-  end
-
-  property p_one_read_a_channel;
-    @(posedge i_clk) disable iff (!i_rst_n) pick |-> !chan_busy[first];
+  // a slot is freed once per want, by its verdict
+  property p_free_once;
+    @(posedge i_clk) disable iff (!i_rst_n) decide |-> valid_r[place_r] && issued_r[place_r];
   endproperty
-  a_one_read_a_channel :
-  assert property (p_one_read_a_channel)
-  else $error("psb_resume_fetch page read on a channel that has one open");
+  a_free_once :
+  assert property (p_free_once)
+  else $error("psb_resume_fetch slot %0d freed while not held", place_r);
 
-  // nothing new once stopped
-  property p_no_read_when_stopping;
-    @(posedge i_clk) disable iff (!i_rst_n) i_drain |-> !pick;
+  property p_write_lower;
+    @(posedge i_clk) disable iff (!i_rst_n) o_page_write |-> !stored_valid_r ||
+        want_r.position < stored_position_r;
   endproperty
-  a_no_read_when_stopping :
-  assert property (p_no_read_when_stopping)
-  else $error("psb_resume_fetch page read picked while stopping");
+  a_write_lower :
+  assert property (p_write_lower)
+  else $error("psb_resume_fetch page %0d replaced by a copy no lower in the scan", want_r.seq);
 
-  // a page held back as the walk's channel goes once the walk moves on
-  c_walk_moved_on :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pick && !i_walk_idle && !$past(
-      i_walk_idle
-  ) && addr_r[first].chan == $past(
-      i_walk_chan
-  ) && i_walk_chan != $past(
-      i_walk_chan
+  property p_clear_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> state_r == ST_IDLE && !i_res_valid;
+  endproperty
+  a_clear_idle :
+  assert property (p_clear_idle)
+  else $error("psb_resume_fetch cleared with a verdict in process");
+
+  property p_want_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_want && i_clear);
+  endproperty
+  a_want_alone :
+  assert property (p_want_alone)
+  else $error("psb_resume_fetch want in the cycle of a clear");
+
+  // two verdicts of one page, the second right behind the first
+  c_same_seq_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take ##1 i_res_valid && i_res.seq == $past(
+      i_res.seq
+  ) && i_res.place != $past(
+      i_res.place
   ));
 
-  // a page of the walk's own channel goes while the walk waits or has ended
-  c_walk_lapsed :
+  c_replace_higher :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_page_write && stored_valid_r);
+
+  c_lose_to_lower :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick && i_walk_idle && addr_r[first].chan == i_walk_chan);
+      decide && !drop_r && pass && stored_valid_r && !lower);
+
+  c_dropped_want :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && (valid_r & ~issued_r) != '0);
 `endif
 
 endmodule

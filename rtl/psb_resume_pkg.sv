@@ -36,9 +36,15 @@ package psb_resume_pkg;
     CNT_CHUNK_FAIL  = 7
   } counter_e;
 
-  // pass 2 page reads waiting or in flight
-  localparam int FETCH_SLOTS = 8;
-  localparam int FETCH_SLOT_W = $clog2(FETCH_SLOTS);
+  // one walk record and one fetch slot for each die
+  localparam int PLACE_W = CHAN_W + DIE_W;
+  localparam int PLACES = MAX_CHANNELS * MAX_DIES;
+
+  // scan position of a page: scan list entry, then page
+  typedef struct packed {
+    logic [LIST_INDEX_W-1:0] entry;
+    logic [PAGE_W-1:0]       page;
+  } position_t;
 
   // chain links of the last seal read
   localparam int LINK_IW = $clog2(CHAIN_LINKS);
@@ -52,7 +58,8 @@ package psb_resume_pkg;
 
   // verdict of one read, from the checker of its decoder
   typedef struct packed {
-    logic                 page;
+    read_kind_e           kind;
+    logic [PLACE_W-1:0]   place;
     logic                 erased;
     logic                 trailer_fail;
     logic                 header_ok;
@@ -69,5 +76,14 @@ package psb_resume_pkg;
     logic                 link_match;
     logic                 link_earlier;
   } verdict_t;
+
+  // page table entry; the window shows all but the scan position
+  typedef struct packed {
+    logic        valid;
+    logic [2:0]  ptype;
+    logic        earlier;
+    flash_addr_t addr;
+    position_t   position;
+  } manifest_entry_t;
 
 endpackage

@@ -1,9 +1,12 @@
 // Memories of the resume engine and the scan window onto them. The scan list
 // and the manifest each sit in one single-port RAM that firmware and the scan
-// share, with the window first. The seal's page CRC list and not-placed bits
-// are written from the seal stream and read by sequence number in pass 2.
+// share, with the window first. Each manifest entry also keeps the scan
+// position of its copy, which only fetch sees. The seal's page CRC list and
+// not-placed bits are written from the seal stream and read by sequence
+// number in pass 2, the CRCs by fetch and the not-placed bits by the scan.
 module psb_resume_table
   import psb_pkg::*;
+  import psb_resume_pkg::*;
 #(
     // the build's page limit, which hides the package's widest-build value
     /* verilator lint_off VARHIDDEN */
@@ -12,9 +15,7 @@ module psb_resume_table
     localparam int CRC_WORDS       = MAX_PAGES / 2,
     localparam int CRC_ADDR_W      = $clog2(CRC_WORDS),
     localparam int UNPLACED_WORDS  = (MAX_PAGES + BEAT_W - 1) / BEAT_W,
-    localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1,
-    localparam int LIST_ENTRIES    = 256,
-    localparam int LIST_INDEX_W    = $clog2(LIST_ENTRIES)
+    localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -50,27 +51,36 @@ module psb_resume_table
     input logic [UNPLACED_ADDR_W-1:0] i_unplaced_addr,
     input logic [         BEAT_W-1:0] i_unplaced_data,
 
-    // page table
+    // page table clear and the seal entry
     input  logic                    i_clear,
     input  logic        [SEQ_W-1:0] i_clear_count,
     output logic                    o_clear_busy,
-    input  logic                    i_lookup,
-    input  logic        [SEQ_W-1:0] i_lookup_seq,
-    output logic                    o_found,
-    output logic                    o_unplaced,
-    output logic        [     31:0] o_expected_crc,
     input  logic                    i_record,
-    // sequence numbers stay below MAX_PAGES
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [SEQ_W-1:0] i_record_seq,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [      2:0] i_record_type,
     input  logic                    i_record_earlier,
-    input  flash_addr_t             i_record_addr
+    input  flash_addr_t             i_record_addr,
+
+    // not-placed lookup of the scan, bit out the cycle after
+    input  logic             i_lookup,
+    input  logic [SEQ_W-1:0] i_lookup_seq,
+    output logic             o_unplaced,
+
+    // seal CRC of a page for fetch, out the cycle after
+    input  logic             i_crc_read,
+    input  logic [SEQ_W-1:0] i_crc_seq,
+    output logic [     31:0] o_crc,
+
+    // page table read-modify-write of fetch, entry out the cycle after a read
+    input  logic                        i_page_read,
+    input  logic                        i_page_write,
+    input  logic            [SEQ_W-1:0] i_page_seq,
+    input  manifest_entry_t             i_page_entry,
+    output manifest_entry_t             o_page_entry
 );
 
   localparam int LIST_W = CHAN_W + DIE_W + BLOCK_W;
-  localparam int MANIFEST_W = 1 + 3 + 1 + $bits(flash_addr_t);
+  localparam int MANIFEST_W = $bits(manifest_entry_t);
   localparam int MANIFEST_ADDR_W = $clog2(MAX_PAGES);
   localparam int MANIFEST_BASE = 4096;
 
@@ -79,13 +89,6 @@ module psb_resume_table
     WIN_LIST,
     WIN_MANIFEST
   } win_kind_e;
-
-  typedef struct packed {
-    logic        valid;
-    logic [2:0]  ptype;
-    logic        earlier;
-    flash_addr_t addr;
-  } manifest_entry_t;
 
   // window pipeline
   logic                                  win_request_r;
@@ -128,6 +131,7 @@ module psb_resume_table
   logic            [UNPLACED_ADDR_W-1:0] unplaced_addr;
   logic            [         BEAT_W-1:0] unplaced_rdata;
   logic            [                5:0] lookup_bit_r;
+  logic                                  crc_high_r;
 
   // Window requests
   // A request is taken only when the previous one has been answered, and the
@@ -215,32 +219,38 @@ module psb_resume_table
   assign o_list_die   = list_rdata[BLOCK_W+:DIE_W];
   assign o_list_block = list_rdata[BLOCK_W-1:0];
 
-  // Manifest and found bits
+  // Manifest
   // The scan touches the manifest only while busy and the window only while
   // idle, so they never meet on the port. The clear sweep zeroes entries
-  // 0 to N-1 of the candidate before its pass 2.
+  // 0 to N-1 of the candidate before its pass 2. The seal entry goes in at
+  // position 0, which no page of the chain shares with it.
   always_comb begin
     manifest_en    = 1'b0;
     manifest_we    = 1'b0;
-    manifest_addr  = MANIFEST_ADDR_W'(i_lookup_seq);
-    manifest_wdata = '0;
+    manifest_addr  = MANIFEST_ADDR_W'(i_page_seq);
+    manifest_wdata = i_page_entry;
     if (win_request_r && win_kind == WIN_MANIFEST) begin
       manifest_en   = 1'b1;
       manifest_addr = MANIFEST_ADDR_W'(manifest_index);
     end else if (clear_r) begin
-      manifest_en   = 1'b1;
-      manifest_we   = 1'b1;
-      manifest_addr = MANIFEST_ADDR_W'(clear_index_r);
+      manifest_en    = 1'b1;
+      manifest_we    = 1'b1;
+      manifest_addr  = MANIFEST_ADDR_W'(clear_index_r);
+      manifest_wdata = '0;
     end else if (i_record) begin
-      manifest_en            = 1'b1;
-      manifest_we            = 1'b1;
-      manifest_addr          = MANIFEST_ADDR_W'(i_record_seq);
-      manifest_wdata.valid   = 1'b1;
-      manifest_wdata.ptype   = i_record_type;
-      manifest_wdata.earlier = i_record_earlier;
-      manifest_wdata.addr    = i_record_addr;
-    end else if (i_lookup) begin
       manifest_en = 1'b1;
+      manifest_we = 1'b1;
+      manifest_addr = MANIFEST_ADDR_W'(i_record_seq);
+      manifest_wdata = '{
+          valid: 1'b1,
+          ptype: i_record_type,
+          earlier: i_record_earlier,
+          addr: i_record_addr,
+          position: '0
+      };
+    end else if (i_page_read || i_page_write) begin
+      manifest_en = 1'b1;
+      manifest_we = i_page_write;
     end
   end
 
@@ -269,9 +279,11 @@ module psb_resume_table
     end
   end
 
+  assign o_page_entry = manifest_rdata;
+
   // Page CRC list, two pages a word as in the seal payload
-  assign crc_en   = i_crc_we || i_lookup;
-  assign crc_addr = i_crc_we ? i_crc_addr : CRC_ADDR_W'(i_lookup_seq >> 1);
+  assign crc_en = i_crc_we || i_crc_read;
+  assign crc_addr = i_crc_we ? i_crc_addr : CRC_ADDR_W'(i_crc_seq >> 1);
 
   psb_ram_sp #(
       .WIDTH(BEAT_W),
@@ -308,11 +320,13 @@ module psb_resume_table
     if (i_lookup) begin
       lookup_bit_r <= i_lookup_seq[5:0];
     end
+    if (i_crc_read) begin
+      crc_high_r <= i_crc_seq[0];
+    end
   end
 
-  assign o_found        = manifest_rdata.valid;
-  assign o_unplaced     = unplaced_rdata[lookup_bit_r];
-  assign o_expected_crc = lookup_bit_r[0] ? crc_rdata[63:32] : crc_rdata[31:0];
+  assign o_unplaced = unplaced_rdata[lookup_bit_r];
+  assign o_crc      = crc_high_r ? crc_rdata[63:32] : crc_rdata[31:0];
 
   // Control state
   always_ff @(posedge i_clk) begin
@@ -350,27 +364,35 @@ module psb_resume_table
 
   property p_manifest_port;
     @(posedge i_clk) disable iff (!i_rst_n) (win_request_r && win_kind == WIN_MANIFEST) |->
-        !clear_r && !i_record && !i_lookup;
+        !clear_r && !i_record && !i_page_read && !i_page_write;
   endproperty
   a_manifest_port :
   assert property (p_manifest_port)
   else $error("psb_resume_table window and scan met on the manifest port");
 
-  property p_engine_one_op;
+  // one page table operation a cycle on each RAM
+  property p_manifest_one_op;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {clear_r, i_record, i_lookup, i_clear}
+        {clear_r, i_clear, i_record, i_page_read, i_page_write}
     );
   endproperty
-  a_engine_one_op :
-  assert property (p_engine_one_op)
+  a_manifest_one_op :
+  assert property (p_manifest_one_op)
   else $error("psb_resume_table overlapping page table operations");
 
-  property p_seal_records_apart;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_crc_we || i_unplaced_we) |-> !i_lookup;
+  property p_crc_one_op;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_crc_we && i_crc_read);
   endproperty
-  a_seal_records_apart :
-  assert property (p_seal_records_apart)
-  else $error("psb_resume_table seal record written during a lookup");
+  a_crc_one_op :
+  assert property (p_crc_one_op)
+  else $error("psb_resume_table seal CRC written during a fetch lookup");
+
+  property p_unplaced_one_op;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_unplaced_we && i_lookup);
+  endproperty
+  a_unplaced_one_op :
+  assert property (p_unplaced_one_op)
+  else $error("psb_resume_table not-placed bits written during a lookup");
 
   property p_clear_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> (32'(i_clear_count) < MAX_PAGES);
@@ -378,6 +400,16 @@ module psb_resume_table
   a_clear_in_range :
   assert property (p_clear_in_range)
   else $error("psb_resume_table clear beyond the page table");
+
+  property p_seq_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (i_record -> 32'(i_record_seq) < MAX_PAGES) &&
+        (i_page_read || i_page_write -> 32'(i_page_seq) < MAX_PAGES) &&
+        (i_crc_read -> 32'(i_crc_seq) < MAX_PAGES) && (i_lookup -> 32'(i_lookup_seq) < MAX_PAGES);
+  endproperty
+  a_seq_in_range :
+  assert property (p_seq_in_range)
+  else $error("psb_resume_table sequence number beyond the page table");
 `endif
 
 endmodule

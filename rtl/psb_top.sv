@@ -241,13 +241,9 @@ module psb_top
   logic        [   DECODERS-1:0][     BEAT_W-1:0] dec_cw_data;
   logic        [   DECODERS-1:0]                  dec_cw_last;
   logic        [   DECODERS-1:0]                  dec_cw_short;
-  logic        [   DECODERS-1:0]                  preq_valid;
-  logic        [   DECODERS-1:0]                  preq_ready;
-  flash_addr_t [   DECODERS-1:0]                  preq_addr;
   logic        [   DECODERS-1:0]                  dec_kind_valid;
   logic        [   DECODERS-1:0]                  dec_kind_ready;
-  logic        [   DECODERS-1:0]                  dec_kind_trailer;
-  logic        [   DECODERS-1:0]                  page_done;
+  read_tag_t   [   DECODERS-1:0]                  dec_kind;
   logic        [   DECODERS-1:0]                  dec_msg_valid;
   logic        [   DECODERS-1:0]                  dec_msg_ready;
   logic        [   DECODERS-1:0][     BEAT_W-1:0] dec_msg_data;
@@ -259,6 +255,7 @@ module psb_top
   logic                                           resume_done;
   logic                                           resume_busy;
   logic                                           fq_read_idle;
+  logic                                           read_drop;
 
   // register windows into unit memories
   logic                                           pool_win_valid;
@@ -506,69 +503,66 @@ module psb_top
       .MAX_PAGES(MAX_PAGES),
       .ENTRIES  (ENTRIES)
   ) u_fq (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (cfg),
-      .i_mode            (mode),
-      .i_job_valid       (job_valid),
-      .o_job_ready       (job_ready),
-      .i_job             (job),
-      .o_done_valid      (done_valid),
-      .i_done_ready      (done_ready),
-      .o_done            (done),
-      .o_free_pages      (free_pages),
-      .o_idle            (fq_idle),
-      .o_pool_ok         (pool_ok),
-      .o_lane_job_valid  (lane_job_valid),
-      .i_lane_job_ready  (lane_job_ready),
-      .o_lane_job_hdr    (lane_job_hdr),
-      .o_rd_job_valid    (rd_job_valid),
-      .i_rd_job_ready    (rd_job_ready),
-      .o_rd_job          (rd_job),
-      .i_lane_pg_valid   (lane_pg_valid),
-      .o_lane_pg_ready   (lane_pg_ready),
-      .i_lane_pg_data    (lane_pg_data),
-      .i_lane_pg_last    (lane_pg_last),
-      .i_lane_pg_crc     (lane_pg_crc),
-      .i_lane_pg_poison  (lane_pg_poison),
-      .o_fc_cmd_valid    (o_fc_cmd_valid),
-      .i_fc_cmd_ready    (i_fc_cmd_ready),
-      .o_fc_cmd          (o_fc_cmd),
-      .i_fc_sts_valid    (i_fc_sts_valid),
-      .o_fc_sts_ready    (o_fc_sts_ready),
-      .i_fc_sts          (i_fc_sts),
-      .o_fw_tvalid       (o_fw_tvalid),
-      .i_fw_tready       (i_fw_tready),
-      .o_fw_tdata        (o_fw_tdata),
-      .o_fw_tlast        (o_fw_tlast),
-      .i_fr_tvalid       (i_fr_tvalid),
-      .o_fr_tready       (o_fr_tready),
-      .i_fr_tdata        (i_fr_tdata),
-      .i_fr_tlast        (i_fr_tlast),
-      .i_rreq_valid      (rreq_valid),
-      .o_rreq_ready      (rreq_ready),
-      .i_rreq            (rreq),
-      .i_preq_valid      (preq_valid),
-      .o_preq_ready      (preq_ready),
-      .i_preq_addr       (preq_addr),
-      .o_read_idle       (fq_read_idle),
-      .o_dec_cw_valid    (dec_cw_valid),
-      .i_dec_cw_ready    (dec_cw_ready),
-      .o_dec_cw_data     (dec_cw_data),
-      .o_dec_cw_last     (dec_cw_last),
-      .o_dec_cw_short    (dec_cw_short),
-      .o_dec_kind_valid  (dec_kind_valid),
-      .i_dec_kind_ready  (dec_kind_ready),
-      .o_dec_kind_trailer(dec_kind_trailer),
-      .o_page_done       (page_done),
-      .i_win_valid       (pool_win_valid),
-      .o_win_ready       (pool_win_ready),
-      .i_win_write       (pool_win_write),
-      .i_win_addr        (pool_win_addr),
-      .i_win_wdata       (pool_win_wdata),
-      .o_win_rvalid      (pool_win_rvalid),
-      .o_win_rdata       (pool_win_rdata),
-      .o_events          (fq_events)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_mode          (mode),
+      .i_job_valid     (job_valid),
+      .o_job_ready     (job_ready),
+      .i_job           (job),
+      .o_done_valid    (done_valid),
+      .i_done_ready    (done_ready),
+      .o_done          (done),
+      .o_free_pages    (free_pages),
+      .o_idle          (fq_idle),
+      .o_pool_ok       (pool_ok),
+      .o_lane_job_valid(lane_job_valid),
+      .i_lane_job_ready(lane_job_ready),
+      .o_lane_job_hdr  (lane_job_hdr),
+      .o_rd_job_valid  (rd_job_valid),
+      .i_rd_job_ready  (rd_job_ready),
+      .o_rd_job        (rd_job),
+      .i_lane_pg_valid (lane_pg_valid),
+      .o_lane_pg_ready (lane_pg_ready),
+      .i_lane_pg_data  (lane_pg_data),
+      .i_lane_pg_last  (lane_pg_last),
+      .i_lane_pg_crc   (lane_pg_crc),
+      .i_lane_pg_poison(lane_pg_poison),
+      .o_fc_cmd_valid  (o_fc_cmd_valid),
+      .i_fc_cmd_ready  (i_fc_cmd_ready),
+      .o_fc_cmd        (o_fc_cmd),
+      .i_fc_sts_valid  (i_fc_sts_valid),
+      .o_fc_sts_ready  (o_fc_sts_ready),
+      .i_fc_sts        (i_fc_sts),
+      .o_fw_tvalid     (o_fw_tvalid),
+      .i_fw_tready     (i_fw_tready),
+      .o_fw_tdata      (o_fw_tdata),
+      .o_fw_tlast      (o_fw_tlast),
+      .i_fr_tvalid     (i_fr_tvalid),
+      .o_fr_tready     (o_fr_tready),
+      .i_fr_tdata      (i_fr_tdata),
+      .i_fr_tlast      (i_fr_tlast),
+      .i_rreq_valid    (rreq_valid),
+      .o_rreq_ready    (rreq_ready),
+      .i_rreq          (rreq),
+      .o_read_idle     (fq_read_idle),
+      .i_read_drop     (read_drop),
+      .o_dec_cw_valid  (dec_cw_valid),
+      .i_dec_cw_ready  (dec_cw_ready),
+      .o_dec_cw_data   (dec_cw_data),
+      .o_dec_cw_last   (dec_cw_last),
+      .o_dec_cw_short  (dec_cw_short),
+      .o_dec_kind_valid(dec_kind_valid),
+      .i_dec_kind_ready(dec_kind_ready),
+      .o_dec_kind      (dec_kind),
+      .i_win_valid     (pool_win_valid),
+      .o_win_ready     (pool_win_ready),
+      .i_win_write     (pool_win_write),
+      .i_win_addr      (pool_win_addr),
+      .i_win_wdata     (pool_win_wdata),
+      .o_win_rvalid    (pool_win_rvalid),
+      .o_win_rdata     (pool_win_rdata),
+      .o_events        (fq_events)
   );
 
   psb_rdma #(
@@ -657,43 +651,40 @@ module psb_top
       .DECODERS (DECODERS),
       .MAX_PAGES(MAX_PAGES)
   ) u_resume (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (cfg),
-      .i_start       (resume_start),
-      .i_stop        (resume_stop),
-      .o_done        (resume_done),
-      .o_busy        (resume_busy),
-      .o_rreq_valid  (rreq_valid),
-      .i_rreq_ready  (rreq_ready),
-      .o_rreq        (rreq),
-      .o_preq_valid  (preq_valid),
-      .i_preq_ready  (preq_ready),
-      .o_preq_addr   (preq_addr),
-      .i_page_done   (page_done),
-      .i_read_idle   (fq_read_idle),
-      .i_kind_valid  (dec_kind_valid),
-      .o_kind_ready  (dec_kind_ready),
-      .i_kind_trailer(dec_kind_trailer),
-      .i_msg_valid   (dec_msg_valid),
-      .o_msg_ready   (dec_msg_ready),
-      .i_msg_data    (dec_msg_data),
-      .i_msg_last    (dec_msg_last),
-      .i_msg_fail    (dec_msg_fail),
-      .i_msg_nerr    (dec_msg_nerr),
-      .i_win_valid   (scan_win_valid),
-      .o_win_ready   (scan_win_ready),
-      .i_win_write   (scan_win_write),
-      .i_win_addr    (scan_win_addr),
-      .i_win_wdata   (scan_win_wdata),
-      .o_win_rvalid  (scan_win_rvalid),
-      .o_win_rdata   (scan_win_rdata),
-      .o_status      (resume_status),
-      .o_generation  (resume_generation),
-      .o_pages       (resume_pages),
-      .o_counters    (resume_counters),
-      .o_events      (resume_events),
-      .o_newest_gen  (resume_newest)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (cfg),
+      .i_start     (resume_start),
+      .i_stop      (resume_stop),
+      .o_done      (resume_done),
+      .o_busy      (resume_busy),
+      .o_rreq_valid(rreq_valid),
+      .i_rreq_ready(rreq_ready),
+      .o_rreq      (rreq),
+      .i_read_idle (fq_read_idle),
+      .o_read_drop (read_drop),
+      .i_kind_valid(dec_kind_valid),
+      .o_kind_ready(dec_kind_ready),
+      .i_kind      (dec_kind),
+      .i_msg_valid (dec_msg_valid),
+      .o_msg_ready (dec_msg_ready),
+      .i_msg_data  (dec_msg_data),
+      .i_msg_last  (dec_msg_last),
+      .i_msg_fail  (dec_msg_fail),
+      .i_msg_nerr  (dec_msg_nerr),
+      .i_win_valid (scan_win_valid),
+      .o_win_ready (scan_win_ready),
+      .i_win_write (scan_win_write),
+      .i_win_addr  (scan_win_addr),
+      .i_win_wdata (scan_win_wdata),
+      .o_win_rvalid(scan_win_rvalid),
+      .o_win_rdata (scan_win_rdata),
+      .o_status    (resume_status),
+      .o_generation(resume_generation),
+      .o_pages     (resume_pages),
+      .o_counters  (resume_counters),
+      .o_events    (resume_events),
+      .o_newest_gen(resume_newest)
   );
 
   psb_regs #(
@@ -779,17 +770,10 @@ module psb_top
   );
 
 `ifndef SYNTHESIS
-  // Resume and fq keep their own record of each decoder's open page read.
-  // Resume opens it at the offer and fq at the handshake, and fq closes it at
-  // the status, a cycle before resume sees the done pulse.
-  property p_decoder_open_agree;
-    @(posedge i_clk) disable iff (!i_rst_n) (u_fq.u_read.page_open_r & ~u_resume.u_fetch.open_r) ==
-        '0 && (u_resume.u_fetch.open_r & ~u_fq.u_read.page_open_r & ~preq_valid & ~page_done) ==
-        '0;
-  endproperty
-  a_decoder_open_agree :
-  assert property (p_decoder_open_agree)
-  else $error("psb_top resume and fq disagree on which decoders have a page read open");
+  // a scan, stopped or not, ends with fq's read table empty
+  a_reads_done_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resume_done |-> fq_read_idle && !rreq_valid)
+  else $error("psb_top resume ended with reads still held or in flight in fq");
 
   a_decoders_built :
   assert property (@(posedge i_clk) DECODERS <= MAX_DECODERS)
