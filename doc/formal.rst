@@ -1,14 +1,16 @@
 Formal proofs
 =============
 
-We prove the three invariants of the dump path and the lane turn of the DRAM
-read port with SymbiYosys, each on one unit at a small size. Every unit sits
-in a property wrapper (``formal/psb_*_formal.sv``) that drives it with legal
-stimulus, keeps a small reference model written from the interface
-specification, and checks the unit's ports against it. The wrappers read the
-RTL as it is and change none of it.
+We prove the three invariants of the dump path, the lane turn of the DRAM
+read port and the read table of the resume read path with SymbiYosys, each
+on one unit at a small size. Every unit sits in a property wrapper
+(``formal/psb_*_formal.sv``) that drives it with legal stimulus, keeps a
+small reference model written from the interface specification, and checks
+the unit's ports against it. The wrappers read the RTL as it is and change
+none of it.
 
-Every proof runs the smtbmc engine with yices. A full proof is k-induction at
+Every proof runs the smtbmc engine with yices, except ``fq-read-full``,
+which runs it with bitwuzla (see below). A full proof is k-induction at
 the depth given below. Induction needs the wrapper's state to be tied to the
 unit's own queues and RAMs, so each wrapper also holds proof lemmas (the
 ``l_*`` properties) that name signals inside the unit. The lemmas are proven
@@ -18,7 +20,8 @@ register in the unit means the wrapper has to follow.
 Each property exists twice in its wrapper. Under ``FORMAL`` it is a clocked
 ``assert property`` of one expression, which is the form Yosys proves. The
 other branch holds the same rule as a concurrent SVA with implication, and
-Verilator runs it in ``make formal-sim`` with random legal stimulus.
+Verilator runs it in ``make formal-sim`` with random legal stimulus. The
+read table wrapper has only the ``FORMAL`` form and no Verilator run.
 
 Results
 -------
@@ -26,29 +29,38 @@ Results
 Run times are wall-clock times of ``make formal`` on a loaded build host,
 and the Yosys front end takes most of them.
 
-================ ====================== ============= =========== ====== ======
-Target           Unit and size          Engine        Kind        Time   Result
-================ ====================== ============= =========== ====== ======
-``fence-safety`` ``psb_fence``, 4 tags  smtbmc yices  full, k=4   11 s   pass
-``fence-flow``   ``psb_fence``, 4 tags  smtbmc yices  full, k=14  124 s  pass
-``fence-reset``  ``psb_fence``, 4 tags  smtbmc yices  BMC, 8      4 s    pass
-``fence-cover``  ``psb_fence``, 4 tags  smtbmc yices  cover, 24   8 s    pass
-``wcq-lists``    ``psb_wcq``, 4 entries smtbmc yices  full, k=4   138 s  pass
-``wcq-cover``    ``psb_wcq``, 4 entries smtbmc yices  cover, 30   47 s   pass
-``ckpt-seal``    ``psb_ckpt``, 64       smtbmc yices  full, k=4   5 s    pass
-                 entries, 128 pages
-``ckpt-cover``   ``psb_ckpt``, 64       smtbmc yices  cover, 40   59 s   pass
-                 entries, 128 pages
-``rdma-turn``    ``psb_rdma``, 2 lanes  smtbmc yices  full, k=8   3 s    pass
-``rdma-cover``   ``psb_rdma``, 2 lanes  smtbmc yices  cover, 16   3 s    pass
-================ ====================== ============= =========== ====== ======
+================= ====================== ============= =========== ====== ======
+Target            Unit and size          Engine        Kind        Time   Result
+================= ====================== ============= =========== ====== ======
+``fence-safety``  ``psb_fence``, 4 tags  smtbmc yices  full, k=4   11 s   pass
+``fence-flow``    ``psb_fence``, 4 tags  smtbmc yices  full, k=14  124 s  pass
+``fence-reset``   ``psb_fence``, 4 tags  smtbmc yices  BMC, 8      4 s    pass
+``fence-cover``   ``psb_fence``, 4 tags  smtbmc yices  cover, 24   8 s    pass
+``wcq-lists``     ``psb_wcq``, 4 entries smtbmc yices  full, k=4   138 s  pass
+``wcq-cover``     ``psb_wcq``, 4 entries smtbmc yices  cover, 30   47 s   pass
+``ckpt-seal``     ``psb_ckpt``, 64       smtbmc yices  full, k=4   5 s    pass
+                  entries, 128 pages
+``ckpt-cover``    ``psb_ckpt``, 64       smtbmc yices  cover, 40   59 s   pass
+                  entries, 128 pages
+``rdma-turn``     ``psb_rdma``, 2 lanes  smtbmc yices  full, k=8   3 s    pass
+``rdma-cover``    ``psb_rdma``, 2 lanes  smtbmc yices  cover, 16   3 s    pass
+``fq-read``       ``psb_fq_read``, 2     smtbmc yices  full, k=4   4 s    pass
+                  channels, 2 decoders
+``fq-read-dec1``  ``psb_fq_read``, 2     smtbmc yices  full, k=4   3 s    pass
+                  channels, 1 decoder
+``fq-read-full``  ``psb_fq_read``, 16    smtbmc        full, k=4   21 s   pass
+                  channels, 2 decoders   bitwuzla
+``fq-read-cover`` ``psb_fq_read``, 2     smtbmc yices  cover, 16   4 s    pass
+                  channels, 2 decoders
+================= ====================== ============= =========== ====== ======
 
 The cover targets show that the stimulus rules leave the interesting cases
 reachable, so a pass is not vacuous. They reach a granted and a refused
 acknowledgment and a full completion queue in the fence, a refused insert,
 the unlink of a middle entry, a three-entry walk and a release in wcq, a
-seal after three pages in ckpt, and in rdma a tie before the first read
-after reset and a tie after a read of each lane.
+seal after three pages in ckpt, in rdma a tie before the first read
+after reset and a tie after a read of each lane, and in fq's read table the
+cases listed in its section.
 
 Fence (property 1)
 ------------------
@@ -209,6 +221,111 @@ payload readies and the seal and tag inputs are free, because the turn must
 hold whatever they do. The same rule is asserted as ``a_tie_turn`` at the end
 of ``psb_rdma``, so every simulation with two lanes checks it too.
 
+Resume read table
+-----------------
+
+``psb_fq_read`` keeps one place for each die. A resume request waits in its
+die's place until the die has no read in flight and the channel takes the
+command, and a stop (``i_read_drop``) clears every place except that of a
+command already shown. The wrapper (``formal/tb_psb_fq_read_formal.sv``)
+keeps a reference table from the ports alone. A place *holds* a read from
+the request taken until its command is taken or a drop clears it, and a die
+is *in flight* from its command taken until its status is taken. In a drop
+cycle the reference keeps only the place of a command shown and not taken
+in that cycle, and a request taken in a drop cycle is dropped at once.
+
+We run ``CHANNELS = 2`` with the four dies of ``psb_pkg`` (8 places) and one
+or two decoders, and once at the large build's 16 channels (64 places) with
+two decoders.
+
+======================= =====================================================
+Property                Rule
+======================= =====================================================
+``a_request_free``      A request is taken only into a place that holds no
+                        read.
+``a_ready``             For a request naming a built channel,
+                        ``o_rreq_ready`` is high exactly when the die's place
+                        holds no read, from the second cycle out of reset.
+``a_command_owed``      A command is shown only for a place that holds a
+                        read.
+``a_command_payload``   The command carries the request's block and page, the
+                        read operation of its kind, and the tag with the read
+                        bit set and the place number.
+``a_die_free``          A command is taken only for a die with no read in
+                        flight.
+``a_command_stable``    A command shown and not taken is shown again,
+                        unchanged and on the same channel, in the next cycle.
+``a_drop_shown``        In a drop cycle a command is shown only if it was
+                        shown and not taken in the cycle before.
+``l_places``            The unit's valid places are the held ones (proof
+                        lemma).
+``l_reading``           The unit's dies in flight are the reference's (proof
+                        lemma).
+``l_stored``            Each held place stores its request (proof lemma).
+``l_loaded``            A loaded command belongs to a held place whose die
+                        has no read in flight, and matches its request (proof
+                        lemma).
+``l_order``             Each channel's reader order and the loaded command
+                        hold at most four reads, so the order FIFO never
+                        overflows (proof lemma).
+======================= =====================================================
+
+``a_ready`` is what shows that nothing is lost. A place that was cleared
+without its command or a drop would raise ``o_rreq_ready`` for a die whose
+read the reference still holds, and a place that was not cleared would keep
+it low for a free die. Together with ``a_command_owed``, which allows one
+command per held read because the command clears the place, every request
+taken leaves its place exactly once, by one command or by a drop. Note that
+``a_drop_shown`` also gives the rule of at most one read command after the
+fault pulse while ``i_read_drop`` stays high, because a command that is
+taken leaves nothing shown for the next cycle.
+
+The unit's own assertions in the plain form are read and proven in the same
+run. These are ``a_request_channel``, ``a_request_free``,
+``a_command_die_free``, ``a_command_held_place``, ``a_status_known``,
+``a_place_once`` and ``a_place_commanded_once`` for each place,
+``a_drop_no_load`` and the binding checks of each decoder.
+
+The stimulus rules are these. Reset is held in the first cycle and may come
+again at any cycle. A request names only a channel below ``CHANNELS``,
+because resume leaves such scan list entries out and the place number would
+wrap. A status names only a die with a read in flight, so each command gets
+at most one. Everything else is free. A request may name a place that holds
+a read and may be withdrawn, ``i_read_drop`` may rise and fall in any
+cycle, and the channel beats, command ready and decoder readies follow no
+read.
+
+yosys-slang predefines ``SYNTHESIS``, which would hide the unit's
+assertions, and it rejects the SVA of ``psb_fifo``. The sby file therefore
+reads all sources as one unit and places a one-line ``formal_defines.sv``,
+which undefines the macro, after ``psb_fifo.sv`` and before
+``psb_fq_read.sv``. Keep that order when adding files.
+
+The small sizes pass induction from k = 2 and run at k = 4. At 16 channels
+yices 2.7.0 returns false counterexamples. Its traces show the one-hot pick
+over the 64 places with two bits set, and a Yosys replay of the same trace
+does not fail. A ten-line module reproduces it, with the same pick
+expression on the AND of two 64-bit registers and its result checked for
+one-hot. There yices gives ``x & (~x + 1)`` as ``64'hC000_0000_0000_0000``
+for ``x`` of that value, and bitwuzla and z3 find no failure.
+``fq-read-full`` therefore runs on bitwuzla, and the two small tasks also
+pass on bitwuzla.
+
+The cover task reaches four reads in flight on channel 0 with its four
+places held again, a command waiting with all eight places held, a request
+held for a die whose previous read is in flight, and, in a drop cycle, a
+kept command with three places held, a dropped request and a command taken.
+
+To check that the proof fails on a fault, we ran four changed copies of
+``psb_fq_read.sv`` as a bounded check of depth 12 with two decoders: a
+command that does not clear its place, a command that clears the place
+picked in the same cycle instead of its own, a request kept during a drop,
+and a drop that also clears the place of the command shown. Each one
+failed within 7 cycles. With the unit's assertions left in,
+``a_place_once`` or ``a_command_held_place`` failed together with our
+lemmas or ``a_ready``, and with the lemmas and the unit's assertions taken
+out, ``a_ready`` failed in the same cycle.
+
 Fault found
 -----------
 
@@ -229,8 +346,12 @@ the stamps, the oldest-first order within a class, the host data and the
 walk's progress are not checked. In the fence the events, ``o_tags``,
 ``o_busy`` and ``o_closed`` are not checked. In rdma only the turn is
 proven, not when a lane requests, the burst addresses or the limit of 16
-reads. No proof shows that a dump seals eventually. Each of these is left to
-the unit and top-level tests.
+reads. In ``psb_fq_read`` only the read table is proven. We do not prove
+that a held read is commanded eventually, which needs the channel to return
+beats, or the round-robin order of commands, ``o_read_idle``, the decoder
+input framing, the binding order, the codeword owners or the unit's
+assertions outside the plain form. No proof shows that a dump seals
+eventually. Each of these is left to the unit and top-level tests.
 
 Running
 -------
@@ -238,8 +359,9 @@ Running
 ``make formal`` runs every target above, in parallel under ``-j``, and
 prints one line each, and ``make formal-<target>`` runs one. ``make
 formal-sim`` builds the four wrappers with their testbenches in Verilator
-and runs two seeds each. The rdma testbench answers reads in order from a
-DRAM model and resets the unit every 2,000 cycles, offering both lanes a
-job at once after half of the resets, and it fails unless it has seen a tie
-before the first read and ties after a read of each lane. Logs and the sby
-work folders are placed in ``build/formal``.
+and runs two seeds each, which leaves out the read table wrapper. The rdma
+testbench answers reads in order from a DRAM model and resets the unit every
+2,000 cycles, offering both lanes a job at once after half of the resets,
+and it fails unless it has seen a tie before the first read and ties after a
+read of each lane. Logs and the sby work folders are placed in
+``build/formal``.

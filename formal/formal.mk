@@ -1,5 +1,6 @@
-# SymbiYosys proofs of the fence, write-cache lists, checkpoint seal and DRAM
-# lane turn, and a Verilator run of the same property wrappers
+# SymbiYosys proofs of the fence, write-cache lists, checkpoint seal, DRAM
+# lane turn and resume read table, and a Verilator run of the first four
+# property wrappers
 
 SBY ?= sby
 VERILATOR ?= verilator
@@ -14,7 +15,8 @@ FORMAL_TIMEOUT ?= 600
 # under -j
 FORMAL_JOBS := wcq-lists:wcq:lists fence-flow:fence:flow ckpt-cover:ckpt:cover \
 	wcq-cover:wcq:cover fence-cover:fence:cover fence-safety:fence:safety ckpt-seal:ckpt:seal \
-	fence-reset:fence:reset rdma-turn:rdma:turn rdma-cover:rdma:cover
+	fence-reset:fence:reset fq-read-full:fq_read:full rdma-turn:rdma:turn rdma-cover:rdma:cover \
+	fq-read:fq_read:dec2 fq-read-dec1:fq_read:dec1 fq-read-cover:fq_read:cover
 FORMAL_PROOFS := $(foreach job,$(FORMAL_JOBS),$(firstword $(subst :, ,$(job))))
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-run-,$(FORMAL_PROOFS))
