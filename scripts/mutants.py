@@ -202,6 +202,22 @@ def candidates(rtl):
                    text, found)
 
 
+def changed_lines(since, patterns):
+    """(file, line) of every line added or changed in rtl/ since a revision."""
+    paths = [f"rtl/{pattern}" for pattern in patterns] or ["rtl"]
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", *paths], cwd=ROOT,
+                          text=True, capture_output=True, check=True).stdout
+    changed, name = set(), None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = Path(text[4:]).name if text != "+++ /dev/null" else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            first, count = int(hunk[1]), int(hunk[2] or 1)
+            changed.update((name, first + offset) for offset in range(count))
+    return changed
+
+
 def random_source(seed, path):
     """Fixed bytes for shuf, so the same seed gives the same draw."""
     with open(path, "wb") as out:
@@ -246,6 +262,9 @@ def draw(args):
     used = {(row["file"], locate(row, ROOT / "rtl")[0]) for row in rows}
     pool = {f"{c[1]}:{c[2]}": c for c in candidates(ROOT / "rtl")
             if (c[1], c[2]) not in used}
+    if args.since:
+        changed = changed_lines(args.since, args.files)
+        pool = {key: c for key, c in pool.items() if (c[1], c[2]) in changed}
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     source = build / f"random_{args.seed}.bin"
@@ -271,10 +290,14 @@ def draw(args):
 
     # one fault per line, from the operators that apply
     lines = [f"# draw seed {args.seed}, {args.count} {args.kind or ''} rows".replace("  ", " ")]
+    if args.since:
+        lines[0] += f" on the lines changed since {args.since} in {' '.join(args.files) or 'rtl'}"
     if not notes:
         lines = [HEADER.rstrip("\n")] + lines + ["\t".join(COLUMNS)]
     names = [operator[0] for operator in OPERATORS]
-    start = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # ids of rows that have left are not used again
+    gone = [int(m[1]) for m in re.finditer(r"^# m(\d+) left", "\n".join(notes), re.M)]
+    start = 1 + max([int(row["id"][1:]) for row in rows] + gone, default=0)
     for number, (unit, name, line, kind, text, found) in enumerate(chosen, start):
         pick = random.Random(f"{args.seed}:{name}:{line}")
         operator = pick.choice(sorted({f[0] for f in found}, key=names.index))
@@ -341,17 +364,20 @@ def make(copy, build, targets, timeout, extra=()):
 
 def locate(row, rtl):
     """The row's line now: its own number if it still holds the old text,
-    else the one line that does, else None and the reason."""
+    else the line nearest to it that does, else None and the reason. Two
+    lines at the same distance are a tie and count as gone."""
     path = rtl / row["file"]
     if not path.exists():
         return None, "file gone"
     source = path.read_text().splitlines()
-    hits = [n for n, text in enumerate(source, 1) if text.strip() == row["old"]]
-    if int(row["line"]) in hits:
-        return int(row["line"]), ""
-    if len(hits) != 1:
-        return None, f"old text found on {len(hits)} lines"
-    return hits[0], ""
+    line = int(row["line"])
+    hits = sorted((abs(n - line), n) for n, text in enumerate(source, 1)
+                  if text.strip() == row["old"])
+    if not hits:
+        return None, "old text found on 0 lines"
+    if len(hits) > 1 and hits[0][0] == hits[1][0]:
+        return None, f"old text found on {len(hits)} lines, two nearest at one distance"
+    return hits[0][1], ""
 
 
 # Every row of a run sits in one copy of the RTL behind a select that the
@@ -569,6 +595,9 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--add", action="store_true")
     drawing.add_argument("--kind", choices=["control", "data"])
+    drawing.add_argument("--since", help="draw only lines changed since this git revision")
+    drawing.add_argument("--files", nargs="*", default=[],
+                         help="with --since, rtl/ file patterns to draw from")
     running = commands.add_parser("run")
     running.add_argument("--units", nargs="*", default=[])
     running.add_argument("--ids", nargs="*", default=[])

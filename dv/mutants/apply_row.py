@@ -19,14 +19,16 @@ def table_row(name):
 
 
 def mutate(text, line, old, new):
-    """The text with the row applied on its own line, or on the one line that
-    still holds its old text, as the mutation runner finds it, and that line."""
+    """The text with the row applied on its own line, or on the nearest line
+    that still holds its old text, as the mutation runner finds it, and that
+    line."""
     lines = text.splitlines(keepends=True)
     if line > len(lines) or lines[line - 1].strip() != old:
-        hits = [number for number, source in enumerate(lines, 1) if source.strip() == old]
-        if len(hits) != 1:
-            raise SystemExit(f"apply_row: {len(hits)} lines hold the row's text")
-        line = hits[0]
+        hits = sorted((abs(number - line), number)
+                      for number, source in enumerate(lines, 1) if source.strip() == old)
+        if not hits or (len(hits) > 1 and hits[0][0] == hits[1][0]):
+            raise SystemExit(f"apply_row: no one nearest line holds the row's text")
+        line = hits[0][1]
     lines[line - 1] = lines[line - 1].replace(old, new)
     return "".join(lines), line
 

@@ -37,29 +37,3 @@ mutant-m03-proof:
 	else \
 		tail -5 eqy.log; echo "mutant-m03-proof: FAIL (exit $$rc, $$seconds s, log in $(M03_BUILD)/eqy.log)"; exit 1; \
 	fi
-
-# Equivalence proof of row m34 on both builds, by k-induction with the slot
-# renumbering asserted and by pdr from the port check alone
-SBY ?= sby
-M34_BUILD := $(BUILD)/mutants/m34
-M34_TIMEOUT ?= 1200
-
-.PHONY: mutant-m34-proof
-
-mutant-m34-proof:
-	@mkdir -p $(M34_BUILD)
-	$(PYTHON) dv/mutants/m34_copies.py --rtl $(RTL) $(M34_BUILD)/copies
-	@status=0; for task in large small large_pdr small_pdr; do \
-		start=$$(date +%s); log=$(M34_BUILD)/$$task.log; \
-		RTL=$(abspath $(RTL)) M34_COPIES=$(abspath $(M34_BUILD))/copies timeout $(M34_TIMEOUT) \
-			$(SBY) -f -d $(M34_BUILD)/$$task dv/mutants/m34.sby $$task > $$log 2>&1; rc=$$?; \
-		seconds=$$(( $$(date +%s) - start )); \
-		result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -1); \
-		if [ $$rc -eq 0 ] && [ "$$result" = PASS ]; then \
-			echo "mutant-m34-proof $$task: PASS ($$seconds s)"; \
-		else \
-			grep -E 'Assert failed|ERROR' $$log | sort -u | head -5; \
-			echo "mutant-m34-proof $$task: FAIL ($${result:-no result}, exit $$rc, $$seconds s, log in $$log)"; \
-			status=1; \
-		fi; \
-	done; exit $$status
