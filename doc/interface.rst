@@ -1143,7 +1143,9 @@ At the flash ports this gives the following, for every build:
   between their first beat taken and their last beat taken, the first beat of
   a read of that kind at the head of its channel is taken within 394 cycles
   (two cycles to bind, a codeword of 264 cycles in progress and the readout
-  of 128 that frees its chunk buffer).
+  of 128 that frees its chunk buffer), not counting the cycles in which a
+  beat of a trailer read is taken at any channel port, because a trailer
+  codeword goes ahead of a page's next codeword.
 * After a fault pulse during RESUME at most one read command is taken.
 
 Results

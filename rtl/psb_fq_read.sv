@@ -879,7 +879,8 @@ module psb_fq_read
   // decoders waiting for trailers, each decoder passes one trailer read per
   // page codeword. We do not count cycles in which a decoder waits for its
   // channel or its output, because the bound holds for channels and decoders
-  // that keep up.
+  // that keep up, nor cycles in which a decoder takes a trailer beat, because
+  // trailer codewords go ahead of a page's next codeword.
   localparam int FIRST_BEAT_WAIT = 394;
   localparam int SVA_WAIT_W = $clog2(FIRST_BEAT_WAIT + 1);
 
@@ -892,6 +893,7 @@ module psb_fq_read
     sva_stalled = 1'b0;
     for (int decoder = 0; decoder < DECODERS; decoder++) begin
       if (src_match[decoder] && !take[decoder]) sva_stalled = 1'b1;
+      if (take[decoder] && use_trailer[decoder]) sva_stalled = 1'b1;
     end
     for (int chan = 0; chan < CHANNELS; chan++) begin
       sva_first_due[chan] = sva_count_r[chan] != '0 && sva_read_first[chan];

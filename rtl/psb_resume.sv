@@ -177,8 +177,10 @@ module psb_resume
   logic                                                       record_earlier;
   flash_addr_t                                                record_addr;
 
-  // fq drops the reads it has not shown once a stop is under way
-  assign o_read_drop = drain;
+  // fq drops the reads it has not shown from the cycle of the stop pulse,
+  // the cycle after the fault pulse, because the scan's drain starts a cycle
+  // later and a command loaded meanwhile would be taken
+  assign o_read_drop = drain || i_stop;
 
   psb_resume_scan #(
       .CHANNELS(CHANNELS),

@@ -548,10 +548,19 @@ module psb_resume_scan
   assign sva_res_take = i_res_valid && o_res_ready;
   assign sva_rreq_place = {o_rreq.addr.chan, o_rreq.addr.die};
 
+  // A stop lets fq drop reads that it has not shown, and those never get a
+  // verdict, so a stopped scan ends with the record cleared.
+  logic sva_stopping_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sva_out_r <= '0;
+      sva_out_r      <= '0;
+      sva_stopping_r <= 1'b0;
+    end else if (o_done) begin
+      sva_out_r      <= '0;
+      sva_stopping_r <= 1'b0;
     end else begin
+      if (o_drain) sva_stopping_r <= 1'b1;
       if (sva_res_take) sva_out_r[i_res.place] <= 1'b0;
       if (i_page_done) sva_out_r[i_page_done_place] <= 1'b0;
       if (sva_take) sva_out_r[sva_rreq_place] <= 1'b1;
@@ -584,7 +593,8 @@ module psb_resume_scan
   else $error("psb_resume_scan page done for place %0d with no page read", i_page_done_place);
 
   property p_done_all_back;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> sva_out_r == '0 && !o_rreq_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> (sva_out_r == '0 || sva_stopping_r) &&
+        !o_rreq_valid;
   endproperty
   a_done_all_back :
   assert property (p_done_all_back)
