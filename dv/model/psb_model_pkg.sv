@@ -121,6 +121,18 @@ package psb_model_pkg;
   typedef class model_dump;
   typedef class flash_image;
   typedef class model_resume;
+  typedef class model_walk;
+
+  typedef enum int {
+    WALK_PASS1,
+    WALK_SEAL,
+    WALK_PASS2
+  } walk_kind_e;
+
+  typedef struct {
+    bit        full;
+    bit [26:0] addr;
+  } model_read_t;
 
   // Model functions, kept in a class so that the simulator compiles each
   // one once instead of inlining it at every call
@@ -527,7 +539,36 @@ package psb_model_pkg;
     endfunction
   endclass
 
+  // Reads of one walk of resume, per die in the order the die makes them.
+  // A die is chan * MAX_DIES + die.
+  class model_walk;
+    walk_kind_e         kind;
+    bit          [31:0] generation;
+    model_read_t        reads[int] [$];
+    int                 total;
+
+    function new(walk_kind_e kind, bit [31:0] generation);
+      this.kind = kind;
+      this.generation = generation;
+      total = 0;
+    endfunction
+
+    function void add(bit full, bit [26:0] addr);
+      reads[int'(addr[26:21])].push_back('{full, addr});
+      total++;
+    endfunction
+
+    function int count(int place, bit full);
+      int found;
+      found = 0;
+      if (reads.exists(place))
+        foreach (reads[place][index]) if (reads[place][index].full == full) found++;
+      return found;
+    endfunction
+  endclass
+
   class model_resume;
+    model_walk          walks       [ $];
     int                 result;
     bit                 fell_back;
     int                 seal_copies;

@@ -87,9 +87,16 @@
       return 1;
     endfunction
 
+    // Seal copies: the four lowest scan positions of distinct pages
+    static function void keep_copy(ref bit [26:0] copies[$], input bit [26:0] addr);
+      foreach (copies[index]) if (copies[index] == addr) return;
+      if (copies.size() < 4) copies.push_back(addr);
+    endfunction
+
     static function model_resume predict_resume(flash_image image, scan_block_t scan[$],
                                                 resume_cfg_t cfg);
       model_resume outcome;
+      model_walk walk;
       bit have_gen;
       bit [31:0] newest;
       bit [31:0] generations[$];
@@ -101,6 +108,8 @@
       foreach (outcome.counter[index]) outcome.counter[index] = 0;
 
       // Pass 1: trailers in scan order, a block ends at its first erased page
+      walk = new(WALK_PASS1, 0);
+      outcome.walks.push_back(walk);
       foreach (scan[index]) begin
         for (int page = 0; page < cfg.pages_per_block; page++) begin
           beat_t beats[];
@@ -109,6 +118,7 @@
           bit [26:0] addr;
           addr = image.addr_of(scan[index].chan, scan[index].die, scan[index].block, page);
           image.read(addr, beats);
+          walk.add(0, addr);
           verdict = trailer_check(beats, cfg, words);
           if (verdict == TR_ERASED) begin
             outcome.count(RC_ERASED);
@@ -127,10 +137,11 @@
               newest   = generation;
               have_gen = 1;
             end
-            if (generation == newest) begin
-              if (words[1][23:16] == PT_SEAL && seal_new.size() < 4) seal_new.push_back(addr);
-            end else if (generation == newest - 1) begin
-              if (words[1][23:16] == PT_SEAL && seal_old.size() < 4) seal_old.push_back(addr);
+            // a block listed twice gives a seal page a second position, which
+            // takes no place of its own
+            if (words[1][23:16] == PT_SEAL) begin
+              if (generation == newest) keep_copy(seal_new, addr);
+              else if (generation == newest - 1) keep_copy(seal_old, addr);
             end
             generations.push_back(generation);
           end
@@ -165,12 +176,17 @@
         // Seal copies in scan order until one passes
         sealed = 0;
         outcome.seal_copies = 0;
+        if (copies.size() != 0) begin
+          walk = new(WALK_SEAL, generation);
+          outcome.walks.push_back(walk);
+        end
         foreach (copies[index]) begin
           beat_t beats[];
           beat_t words[];
           int bad_chunks;
           bit good;
           image.read(copies[index], beats);
+          walk.add(1, copies[index]);
           outcome.seal_copies++;
           good = page_decode(beats, bad_chunks);
           if (good) begin
@@ -203,7 +219,11 @@
         if (!sealed) continue;
 
         // Pass 2: a fresh page table for this candidate, each page taken
-        // from the generation of its link
+        // from the generation of its link. Every wanted copy is read in
+        // full, and the first passing copy in scan order, which is the
+        // lowest scan position, holds its sequence number.
+        walk = new(WALK_PASS2, generation);
+        outcome.walks.push_back(walk);
         found = new[n];
         found_addr = new[n];
         found_type = new[n];
@@ -218,12 +238,14 @@
             int bad_chunks;
             addr = image.addr_of(scan[index].chan, scan[index].die, scan[index].block, page);
             image.read(addr, beats);
+            walk.add(0, addr);
             verdict = trailer_check(beats, cfg, words);
             if (verdict == TR_ERASED) break;
             if (verdict != TR_ACCEPTED || words[1][23:16] == PT_SEAL) continue;
             seq = words[1][11:0];
             if (seq >= n || words[0][63:32] != link_generation[link_of[seq]]) continue;
-            if (found[seq] || unplaced[seq]) continue;
+            if (unplaced[seq]) continue;
+            walk.add(1, addr);
             if (!page_decode(beats, bad_chunks)) begin
               for (int chunk = 0; chunk < bad_chunks; chunk++) outcome.count(RC_CHUNK_BAD);
               outcome.count(RC_DUPLICATE);
@@ -233,6 +255,7 @@
               outcome.count(RC_DUPLICATE);
               continue;
             end
+            if (found[seq]) continue;
             found[seq] = 1;
             found_addr[seq] = addr;
             found_type[seq] = words[1][23:16];

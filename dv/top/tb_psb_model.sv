@@ -393,6 +393,98 @@ module tb_psb_model;
     image.pages[addr] = beats;
   endfunction
 
+  function automatic void damage_chunk(flash_image image, bit [26:0] addr, int chunk);
+    beat_t beats[];
+    beats = image.pages[addr];
+    for (int flip = 0; flip < 40; flip++) beats[chunk*CODEWORD_BEATS+flip*3][flip] ^= 1'b1;
+    image.pages[addr] = beats;
+  endfunction
+
+  // Copies of one page at several scan positions. Every wanted copy is read
+  // in full, a failing one counts as a duplicate also after a passing one,
+  // and the manifest holds the lowest passing position.
+  function automatic void resume_copies();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+    flash_image image;
+    scan_block_t base[$];
+    scan_block_t scan[$];
+    resume_cfg_t rcfg;
+    model_resume outcome;
+    bit [26:0] seal_addr;
+    int block_pages;
+    int full_reads;
+
+    cfg = chain_config();
+    entry_range(0, 8, entries);
+    dump  = psb_model::predict_dump(cfg, entries, errors);
+    image = new();
+    place_pages(image, dump, base, seal_addr);
+    rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768};
+    outcome = psb_model::predict_resume(image, base, rcfg);
+    expect_value("copies, plain result", outcome.result, 1);
+    expect_value("copies, plain walks", outcome.walks.size(), 3);
+    expect_value("copies, plain pass 2 reads", outcome.walks[2].total, 2 * dump.n + 4);
+
+    // block of channel 0 listed twice: its second copies pass and are no
+    // conflict
+    block_pages = (dump.n + 3) / 3;
+    scan = base;
+    scan.push_back(base[0]);
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("listed twice, result", outcome.result, 1);
+    expect_value("listed twice, duplicates", outcome.counter[RC_DUPLICATE], 0);
+    expect_value("listed twice, erased", outcome.counter[RC_ERASED], 4);
+    expect_value("listed twice, page 0 address", outcome.addr[0], image.addr_of(0, 0, 23, 0));
+    full_reads = 0;
+    foreach (outcome.walks[2].reads[place])
+    foreach (outcome.walks[2].reads[place][index])
+    full_reads += outcome.walks[2].reads[place][index].full;
+    expect_value("listed twice, pass 2 full reads", full_reads,
+                 dump.n + block_pages - (seal_addr[26:23] == 0 ? 1 : 0));
+    expect_value("listed twice, channel 0 trailer reads", outcome.walks[2].count(0, 0),
+                 2 * (block_pages + 1));
+
+    // a failing copy of page 1 after the passing one
+    image.pages[image.addr_of(3, 0, 40, 0)] = image.pages[image.addr_of(1, 0, 23, 0)];
+    damage_chunk(image, image.addr_of(3, 0, 40, 0), 2);
+    scan = base;
+    scan.push_back('{3, 0, 40});
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("late failing copy, result", outcome.result, 1);
+    expect_value("late failing copy, duplicates", outcome.counter[RC_DUPLICATE], 1);
+    expect_value("late failing copy, chunks", outcome.counter[RC_CHUNK_BAD], 1);
+    expect_value("late failing copy, page 1 address", outcome.addr[1], image.addr_of(1, 0, 23, 0));
+
+    // a passing copy of page 2 ahead of the original
+    image.pages[image.addr_of(3, 0, 41, 0)] = image.pages[image.addr_of(2, 0, 23, 0)];
+    scan = base;
+    scan.push_front('{3, 0, 41});
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("early passing copy, duplicates", outcome.counter[RC_DUPLICATE], 0);
+    expect_value("early passing copy, page 2 address", outcome.addr[2], image.addr_of(3, 0, 41, 0));
+
+    // failed seal copies in blocks A, B and C, A listed twice, and the good
+    // seal after them: the four copies are four pages
+    for (int copy = 0; copy < 3; copy++) begin
+      image.pages[image.addr_of(4+copy, 0, 50, 0)] = image.pages[seal_addr];
+      damage_chunk(image, image.addr_of(4 + copy, 0, 50, 0), 1);
+    end
+    scan.delete();
+    scan.push_back('{4, 0, 50});
+    scan.push_back('{4, 0, 50});
+    scan.push_back('{5, 0, 50});
+    scan.push_back('{6, 0, 50});
+    foreach (base[index]) scan.push_back(base[index]);
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("seal listed twice, result", outcome.result, 1);
+    expect_value("seal listed twice, copies", outcome.seal_copies, 4);
+    expect_value("seal listed twice, failed copies", outcome.counter[RC_SEAL_BAD], 3);
+    expect_value("seal listed twice, seal address", outcome.addr[dump.n], seal_addr);
+  endfunction
+
   // Resume of a three-link chain: G = 3 with 9 entries cut at 5, G + 1
   // dumps 5 to 8, G + 2 writes no data
   function automatic void resume_chain();
@@ -658,6 +750,7 @@ module tb_psb_model;
     budget_cases();
     example_chain();
     resume_chain();
+    resume_copies();
 
     if (checked == 0) fail_case("no vectors");
     if (errors == 0) $display("model_check: PASS (%0d vectors)", checked);
