@@ -93,14 +93,19 @@ task automatic check_resume_word(model_resume expected);
              ));
 endtask
 
-// Resume against the model, which must give the outcome the test set up.
-// A decoder takes at least 263 cycles a chunk (32 bits a cycle over 8,416),
-// so a scan that decodes its full reads faster ran both decoders at once.
+// Resume against the model, which must give the outcome the test set up,
+// with the reads at the ports checked against the walk. A decoder takes at
+// least 263 cycles a chunk (32 bits a cycle over 8,416), so a scan or a pass
+// 2 that decodes its full reads faster ran both decoders at once.
 task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit both_decoders = 0);
   model_resume expected;
+  log_record_t seen[$];
   longint unsigned start;
+  longint unsigned done_at;
   longint unsigned one_decoder;
   longint unsigned pass2_one;
+  longint unsigned pass2_window;
+  int pass2_pages;
   int reads;
   if (list.size() > 256) tb_fail("scan list longer than the 256 entries of the scan window");
   expected = psb_model::predict_resume(store, list, resume_config());
@@ -114,34 +119,40 @@ task automatic large_resume(scan_block_t list[$], int result, bit fell_back, bit
              ));
   reads = full_reads_issued;
   full_reads_most = 0;
-  clear_pass2_watch();
+  drain_log(seen);
+  start_port_reads();
   start = cycle;
   start_resume();
   wait_resume_end(3000000);
+  port_watch_on = 0;
+  resume_done_cycle(done_at);
   reads = full_reads_issued - reads;
   one_decoder = longint'(reads) * CHUNKS * (CHUNK_BITS / 32);
   $display(
       "[%0d] resume: %0d full page reads in %0d cycles, at most %0d at once, one decoder needs at least %0d",
       cycle, reads, cycle - start, full_reads_most, one_decoder);
-  pass2_one = longint'(pass2_full_reads) * CHUNKS * (CHUNK_BITS / 32);
-  $display(
-      "[%0d] resume pass 2: %0d full page reads in %0d cycles, one decoder needs at least %0d (%.2f times as long)",
-      cycle, pass2_full_reads, pass2_cycles, pass2_one,
-      pass2_cycles == 0 ? 0.0 : real'(pass2_one) / real'(pass2_cycles));
-  for (int decoder = 0; decoder < RESUME_DECODERS; decoder++)
-    $display("[%0d] resume pass 2: decoder %0d took %0d page reads, busy %.1f%% of the pass",
-             cycle, decoder, pass2_page_reads[decoder],
-             pass2_cycles == 0 ? 0.0 :
-             100.0 * real'(pass2_open_cycles[decoder]) / real'(pass2_cycles));
-  $display("[%0d] resume pass 2: longest wait of a free decoder with a page on a free channel %0d cycles (limit %0d), %0d waits for an earlier copy's verdict",
-           cycle, decoder_idle_most, DECODER_IDLE_LIMIT, copy_waits);
   $display("[%0d] resume counters from the model: %p", cycle, expected.counter);
-  if (both_decoders && cycle - start >= one_decoder)
-    tb_error("resume took as long as one decoder alone would");
-  if (both_decoders && pass2_cycles >= pass2_one)
-    tb_error("pass 2 took as long as one decoder alone would");
   check_resume(expected);
   check_resume_word(expected);
+  check_resume_ports(list, expected, done_at, "resume");
+
+  // the last pass 2 at the ports
+  pass2_pages  = 0;
+  pass2_window = 0;
+  foreach (pass_figures[index]) begin
+    if (pass_figures[index].kind != PH_PASS2) continue;
+    pass2_pages  = pass_figures[index].pages;
+    pass2_window = pass_figures[index].ends - pass_figures[index].start;
+  end
+  pass2_one = longint'(pass2_pages) * CHUNKS * (CHUNK_BITS / 32);
+  $display(
+      "[%0d] resume pass 2: %0d full page reads in %0d cycles at the ports, one decoder needs at least %0d (%.2f times as long)",
+      cycle, pass2_pages, pass2_window, pass2_one,
+      pass2_window == 0 ? 0.0 : real'(pass2_one) / real'(pass2_window));
+  if (both_decoders && cycle - start >= one_decoder)
+    tb_error("resume took as long as one decoder alone would");
+  if (both_decoders && pass2_window >= pass2_one)
+    tb_error("pass 2 took as long as one decoder alone would");
 endtask
 
 // Copy of a page into block COPY_BLOCK of die 3 on a channel, with errors
@@ -764,21 +775,31 @@ task automatic large_resume_setup(ref scan_block_t pool_list[$], ref model_dump 
   pool_scan(pool_list);
 endtask
 
-// Resume until both decoders have a page read open in pass 2
-task automatic resume_until_both_busy();
+// RESUME with the reads recorded at the ports, until two full reads have
+// beats in flight on two channels at once, which takes both decoders. A seal
+// copy has no read beside it, so these are page reads of pass 2.
+task automatic resume_until_two_pages();
   longint unsigned start;
-  clear_pass2_watch();
+  log_record_t seen[$];
+  drain_log(seen);
+  start_port_reads();
   start_resume();
   start = cycle;
-`ifdef PSB_NETLIST
-  tb_fail("the netlist has no net for the decoders' open page reads");
-`else
-  while (u_dut.u_top.u_resume.u_fetch.open_r != '1) begin
+  forever begin
+    int flowing;
     @(posedge clk);
-    if (cycle - start > 2000000) tb_fail("the decoders never had a page read open together");
+    #1;
+    flowing = 0;
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      int index;
+      if (port_beat_wait[chan].size() == 0) continue;
+      index = port_beat_wait[chan][0];
+      if (port_reads[index].full && port_reads[index].beats != 0) flowing++;
+    end
+    if (flowing >= 2) break;
+    if (cycle - start > 2000000) tb_fail("two full reads never had beats in flight together");
   end
-`endif
-  $display("[%0d] both decoders have a page read open, %0d cycles into the scan", cycle,
+  $display("[%0d] two full reads have beats in flight, %0d cycles into the scan", cycle,
            cycle - start);
 endtask
 
@@ -795,9 +816,10 @@ endfunction
 
 // Copies just ahead of their pages. For pages 0 to 7 a block right before
 // the original's block in the scan holds a failing copy of the page and a
-// passing copy of the page eight on, so the walk reaches originals while an
-// earlier copy still holds its slot. The last entry of the scan holds the
-// only passing copy of page 16.
+// passing copy of the page eight on. The last entry of the scan holds the
+// only passing copy of page 16. Every copy of pages 0 to 16 is wanted, so
+// pass 2 reads both copies of each in full, the second passing copy of
+// pages 8 to 15 too, and the manifest and duplicate count follow the model.
 task automatic test_large_resume_copies();
   model_dump dump;
   scan_block_t pool_list[$];
@@ -827,7 +849,7 @@ task automatic test_large_resume_copies();
         bit [26:0] original;
         original = by_seq[ahead[int'(key)][copy]][0];
         scan.push_back('{(int'(original[26:23]) + 1) % CHANNELS, 3,
-                         COPY_BLOCK + ahead[int'(key)][copy]});
+                       COPY_BLOCK + ahead[int'(key)][copy]});
       end
     end
     scan.push_back(pool_list[index]);
@@ -842,39 +864,44 @@ task automatic test_large_resume_copies();
 
   restart_for_resume(scan);
   large_resume(scan, 1, 0);
-  if (copy_waits == 0) tb_error("the walk never waited for the verdict of an earlier copy");
+  for (int seq = 0; seq <= 16; seq++) begin
+    int copies;
+    copies = last_pass2_full_reads(cfg.generation, seq);
+    if (copies != 2)
+      tb_error($sformatf(
+               "pass 2 read %0d copies of page %0d in full, 2 are in the scan", copies, seq));
+  end
 endtask
 
-// A fault with both decoders busy stops the scan. No read is commanded once
-// the mode is back in IDLE, and a later RESUME finds the dump.
+// A fault with both decoders busy stops the scan. At most one read command
+// follows the fault pulse, every read has its beats and status before the
+// stop ends, no read is commanded after it, RESUME_NEWEST holds the
+// generation of this RESUME's pass 1, and a later RESUME finds the dump.
 task automatic test_large_resume_stop();
   model_dump dump;
+  model_resume expected;
   scan_block_t pool_list[$];
+  longint unsigned stopped_at;
   int count;
-  int late_reads;
   bit [31:0] value;
 
   large_resume_setup(pool_list, dump);
   scan = pool_list;
   restart_for_resume(scan);
-  resume_until_both_busy();
+  expected = psb_model::predict_resume(store, scan, resume_config());
+  resume_until_two_pages();
   u_pmic.power_fail(2'b01);
   while (!fault_seen) @(posedge clk);
   wait_resume_end(400000);
   u_apb.read(REG_RESUME_STATUS, value);
   if (value[1:0] != 2'd3) tb_error($sformatf("RESUME_STATUS %h after the stop", value));
+  u_apb.expect_read(REG_RESUME_NEWEST, expected.newest);
   read_event_count(EV_RESUME_STOPPED, count);
   if (count != 1) tb_error($sformatf("RESUME_STOPPED count %0d", count));
-  if (!u_dut.u_top.fq_read_idle) tb_error("fq still has resume reads after the stop");
-
-  late_reads = 0;
-  repeat (20000) begin
-    @(posedge clk);
-    for (int chan = 0; chan < CHANNELS; chan++)
-      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM)
-        late_reads++;
-  end
-  if (late_reads != 0) tb_error($sformatf("%0d reads commanded after the stop", late_reads));
+  event_cycle(EV_RESUME_STOPPED, stopped_at);
+  repeat (20000) @(posedge clk);
+  port_watch_on = 0;
+  check_stop_ports(fault_cycle, stopped_at, "stop with both decoders busy");
 
   u_pmic.power_up();
   wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
@@ -883,15 +910,16 @@ task automatic test_large_resume_stop();
 endtask
 
 // A reset with both decoders busy, an access in the first cycle after it,
-// then a full RESUME
+// then a full RESUME that matches the model
 task automatic test_large_resume_reset();
-  model_dump dump;
+  model_dump   dump;
   scan_block_t pool_list[$];
 
   large_resume_setup(pool_list, dump);
   scan = pool_list;
   restart_for_resume(scan);
-  resume_until_both_busy();
+  resume_until_two_pages();
+  port_watch_on = 0;
   first_cycle_access();
   u_apb.expect_read(REG_STATUS, 32'h0, 32'hF);
   u_pmic.power_up();
@@ -916,7 +944,7 @@ task automatic test_large_first_tie();
   int setups;
   int entries_list[$];
   int journal_list[$];
-  int bitmap_list[$];
+  int bitmap_list [$];
 
   entries_list = '{0, 1, 4, 5, 8, 9, 12};
   journal_list = '{0, 1, 2, 3};
@@ -955,8 +983,12 @@ task automatic test_large_first_tie();
         u_host.wait_idle();
         u_host.listed(entries);
         dump = psb_model::predict_dump(cfg, entries, dram_errors);
-        setup = $sformatf("%0d entries, %0d journal and %0d bitmap pages",
-                          entries_list[entry_index], dump.journal_pages, dump.bitmap_pages);
+        setup = $sformatf(
+            "%0d entries, %0d journal and %0d bitmap pages",
+            entries_list[entry_index],
+            dump.journal_pages,
+            dump.bitmap_pages
+        );
 
         u_dram.start_ar_records();
         u_pmic.power_fail(2'b01);
@@ -990,42 +1022,67 @@ task automatic test_large_first_tie();
   if (ties == 0) tb_error("no setup made both lanes ask in the cycle ARVALID first rose");
 endtask
 
-// Pass 2 at the ports, from its first trailer read commanded to the
-// RESUME_DONE pulse, against its bound for the read time given. The event
-// log must be emptied before the RESUME.
-task automatic check_pass2_bound(string label, int trailers, int pages, int read_time);
-  longint unsigned done_at;
-  longint unsigned window;
-  longint unsigned bound;
-  resume_done_cycle(done_at);
-  if (done_at == 0 || pass2_first_trailer == 0 || done_at < pass2_first_trailer) begin
-    tb_error($sformatf("%s: pass 2 window not found at the ports, first trailer %0d, RESUME_DONE %0d",
-                       label, pass2_first_trailer, done_at));
+// The last pass 2 of the resume just run, with its reads at the ports
+// against those the test gives. Its bound was checked with the resume.
+function automatic void check_pass2_reads(string label, int trailers, int pages);
+  pass_figures_t last;
+  bit found;
+  found = 0;
+  foreach (pass_figures[index]) begin
+    if (pass_figures[index].kind != PH_PASS2) continue;
+    last  = pass_figures[index];
+    found = 1;
+  end
+  if (!found) begin
+    tb_error($sformatf("%s: no pass 2 at the ports", label));
     return;
   end
-  window = done_at - pass2_first_trailer;
-  bound  = pass2_bound(trailers, pages, read_time);
-  $display("[%0d] %s: pass 2 took %0d cycles at the ports (%0d inside) for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
-           cycle, label, window, pass2_cycles, trailers, pages, bound,
-           real'(window) / real'(bound));
-  if (window > bound) tb_error($sformatf("%s: pass 2 took longer than its bound", label));
-endtask
+  $display(
+      "[%0d] %s: pass 2 took %0d cycles at the ports for %0d trailer reads and %0d pages, bound %0d at R = %0d (%.2f of it)",
+      cycle, label, last.ends - last.start, last.trailers, last.pages, last.bound, last.read_time,
+      real'(last.ends - last.start) / real'(last.bound));
+  if (last.trailers != trailers || last.pages != pages)
+    tb_error($sformatf(
+             "%s: pass 2 read %0d trailers and %0d pages in full, the test gives %0d and %0d",
+             label,
+             last.trailers,
+             last.pages,
+             trailers,
+             pages
+             ));
+endfunction
+
+// The example of the bound: one block per die on 16 channels with 4 dies,
+// 35 trailer reads on each die and 34 full reads on each but the seal's
+function automatic void check_bound_example();
+  int trailers[int];
+  int pages[int];
+  longint unsigned bound;
+  if (CHANNELS != 16 || RESUME_DECODERS != 2) return;
+  for (int key = 0; key < CHANNELS * MAX_DIES; key++) begin
+    trailers[key] = 35;
+    pages[key] = (key == 0) ? 33 : 34;
+  end
+  bound = pass_bound(trailers, pages, 8000);
+  if (bound != 6015599)
+    tb_error($sformatf("the bound of the example gives %0d cycles, not 6,015,599", bound));
+endfunction
 
 // Pass 2 over a dump of 42 pages preloaded into blocks of many pages: two
-// blocks of 24 on two channels, so the fetch slots hold the pages of one die
-// at a time and the second decoder has little to do, then one block of 48 on
-// one die, where no read overlaps another. The result must match the model,
-// and pass 2, counted at the ports, must end within its bound for a channel
-// that takes every command at once, offers each status as soon as its read
-// time allows and never pauses its read beats.
+// blocks of 24 on two dies of two channels, then one block of 48 on one
+// die. Each die's chain of reads carries most of the pass, a full read right
+// after each trailer read. The result must match the model, pass 2 must read
+// every page up to the seal in full and the erased page after it, and each
+// pass, counted at the ports, must end within the bound for channels that
+// take every command at once, offer each status as soon as the read time
+// allows and never pause their read beats.
 task automatic test_large_resume_deep_blocks();
   model_entry_t entries[$];
   model_dump dump;
   scan_block_t blocks[$];
   bit [26:0] where[int];
-  int trailers;
-  log_record_t seen[$];
 
+  check_bound_example();
   default_config();
   cfg.generation = 21;
   for (int index = 0; index < 120; index++) begin
@@ -1051,21 +1108,8 @@ task automatic test_large_resume_deep_blocks();
     preload_dump(dump, blocks, where);
     scan = blocks;
     restart_for_resume(scan);
-    drain_log(seen);
     large_resume(scan, 1, 0);
-
-    // every page up to the seal, and the erased page after it
-    trailers = dump.n + 2;
-    if (pass2_trailer_reads != trailers || pass2_full_reads != dump.n)
-      tb_error($sformatf(
-               "pass 2 read %0d trailers and %0d pages in full, the dump gives %0d and %0d",
-               pass2_trailer_reads,
-               pass2_full_reads,
-               trailers,
-               dump.n
-               ));
-    check_pass2_bound($sformatf("%0d blocks", blocks.size()), trailers, dump.n,
-                      flash_read_time + FLASH_READ_EXTRA);
+    check_pass2_reads($sformatf("%0d blocks", blocks.size()), dump.n + 2, dump.n);
   end
 endtask
 
@@ -1091,265 +1135,149 @@ function automatic int largest_read_time(longint unsigned from);
   bit seen[int];
   largest = 0;
   foreach (port_reads[index])
-    if (port_reads[index].command >= from) seen[int'(port_reads[index].addr[26:23])] = 1;
+  if (port_reads[index].command >= from) seen[int'(port_reads[index].addr[26:23])] = 1;
   foreach (seen[chan]) if (port_read_time(chan) > largest) largest = port_read_time(chan);
   return largest;
 endfunction
 
-// Whether a trailer read went into the decoder of a page read, as their
-// beats show: 1 when the page read's beats stop for the whole trailer
+// Whether a trailer read went into the decoder of a full read, as their
+// beats show: 1 when the full read's beats pause for the whole trailer
 // codeword, 0 when they go on beside it, -1 when the two do not meet
-function automatic int shares_decoder(int trailer, int page);
+function automatic int shares_decoder(int trailer, int full);
   longint unsigned first;
   longint unsigned last;
   first = first_beat(trailer);
   last  = last_beat(trailer);
-  if (first == 0 || first_beat(page) == 0) return -1;
-  if (first_beat(page) < first && last_beat(page) > last) begin
-    foreach (port_beats[page][beat])
-    if (port_beats[page][beat] > first && port_beats[page][beat] < last) return 0;
-    return 1;
+  if (first == 0 || first_beat(full) == 0) return -1;
+  if (first_beat(full) >= first || last_beat(full) <= last) return -1;
+  if (port_gaps.exists(full)) begin
+    foreach (port_gaps[full][gap]) begin
+      if (port_gaps[full][gap].from < first && port_gaps[full][gap].to > last) return 1;
+      if (port_gaps[full][gap].from < last && port_gaps[full][gap].to > first) return -1;
+    end
   end
-  if (port_reads[page].first_valid < first && first_beat(page) > last) return 1;
-  return -1;
+  return 0;
 endfunction
 
-// Decoder choice at the edges of a page read
+// Decoder choice at the edges of a binding
 
 localparam int EDGE_PAGE_CHAN = 2;
 localparam int EDGE_WALK_CHAN = 9;
+localparam int EDGE_PAGES = 8;
 localparam int EDGE_WALK_READ_TIME = 200;
 localparam int EDGE_WALK_SHORTEST = 100;
 localparam int EDGE_WALK_LONGEST = 300;
 localparam int EDGE_EMPTY_BLOCKS = 120;
 localparam int EDGE_RUNS = 8;
+localparam int EDGE_NEAR = 2;
 
-// Whether a trailer read's walk request is known at the ports. fq sends a
-// scan read ahead of the page reads, so it is commanded three cycles after
-// its request unless its die was still busy.
-function automatic bit request_known(int read);
-  foreach (port_reads[other]) begin
-    if (other == read || port_reads[other].command >= port_reads[read].command) continue;
-    if (port_reads[other].addr[26:21] == port_reads[read].addr[26:21] &&
-        (port_reads[other].status == 0 || port_reads[other].status + 8 > port_reads[read].command))
-      return 0;
-  end
-  return 1;
-endfunction
-
-// Earliest and latest cycle in which a page read can have become open, as
-// the ports show. It opens two cycles before its command, or earlier when
-// fq sent another command in the cycle before or its die was busy. It opens
-// after the last beat of its own trailer read, and no earlier than three
-// cycles after the page read before it on its channel closed.
-function automatic void open_bounds(int page, output longint unsigned earliest,
-                                    output longint unsigned latest);
-  latest   = port_reads[page].command - 2;
-  earliest = latest;
-  foreach (port_reads[other]) begin
-    if (other == page || port_reads[other].command >= port_reads[page].command) continue;
-    if (port_reads[other].command == port_reads[page].command - 1) earliest = 0;
-    if (port_reads[other].addr[26:21] == port_reads[page].addr[26:21] &&
-        (port_reads[other].status == 0 || port_reads[other].status + 8 > port_reads[page].command))
-      earliest = 0;
-  end
-  foreach (port_reads[other]) begin
-    if (other == page || port_reads[other].command >= port_reads[page].command) continue;
-    if (!port_reads[other].full && port_reads[other].addr == port_reads[page].addr &&
-        last_beat(other) + 1 > earliest)
-      earliest = last_beat(other) + 1;
-    if (port_reads[other].full && port_reads[other].addr[26:23] == port_reads[page].addr[26:23] &&
-        port_reads[other].status != 0 && port_reads[other].status + 4 > earliest)
-      earliest = port_reads[other].status + 4;
-  end
-endfunction
-
-// Check the decoder of every pass 2 trailer read against the rule. Its
-// choice is made in the cycle of its walk request, three cycles before its
-// command, from the page reads open then. A page read is open through the
-// second cycle after its status. All page reads of this dump sit on one
-// channel, so they go one at a time to decoder 0, and a trailer read goes to
-// decoder 1 exactly when one is open. The beats show the decoder: a page
-// read's beats stop for the whole trailer codeword when both go into one
-// decoder.
-task automatic check_edge_decoders(longint unsigned from, ref int hits[string]);
-  int pages[$];
-  int trailers[$];
+// Check the decoder of every trailer read of the walk's channel whose beats
+// come while a page of the page channel flows. The page holds one decoder
+// and the other holds nothing or a trailer read that has had its last beat,
+// which frees it from the next cycle. The trailer read must therefore take
+// the other decoder, and the page's beats must go on beside it. Trailer
+// reads shown at the head in the first cycle after the last beat of the
+// trailer read before them, or near the first or last beat of the page, are
+// the edges of a binding and are counted.
+function automatic void check_edge_decoders(ref int hits[string]);
   int checked;
   checked = 0;
-  foreach (port_reads[index]) begin
-    if (port_reads[index].command < from) continue;
-    if (port_reads[index].full) pages.push_back(index);
-    else trailers.push_back(index);
-  end
-
-  // one page read at a time on its channel
-  for (int k = 1; k < pages.size(); k++) begin
-    if (port_reads[pages[k]].command < port_reads[pages[k-1]].status + 6)
-      tb_error($sformatf(
-               "page read of %s commanded in cycle %0d, the one before took its status in %0d",
-               addr_text(port_reads[pages[k]].addr),
-               port_reads[pages[k]].command,
-               port_reads[pages[k-1]].status
-               ));
-  end
-  foreach (pages[k])
-    $display("- page read of %s: command %0d, beats %0d to %0d, status %0d",
-             addr_text(port_reads[pages[k]].addr), port_reads[pages[k]].command,
-             first_beat(pages[k]), last_beat(pages[k]), port_reads[pages[k]].status);
-
-  foreach (trailers[t]) begin
-    int trailer;
-    longint unsigned choice;
-    int open;
-    bit unsure;
-    int predicted;
-    int observed;
+  foreach (port_reads[trailer]) begin
     string corner;
-    trailer = trailers[t];
-    choice = port_reads[trailer].command - 3;
-    open = -1;
-    unsure = !request_known(trailer);
+    int page;
+    int shared;
+    longint unsigned shown;
+    if (port_reads[trailer].full || port_reads[trailer].addr[26:23] != EDGE_WALK_CHAN) continue;
+    page = -1;
+    foreach (port_reads[full])
+    if (port_reads[full].full && port_reads[full].addr[26:23] == EDGE_PAGE_CHAN && first_beat(
+            full
+        ) != 0 && first_beat(
+            full
+        ) < first_beat(
+            trailer
+        ) && last_beat(
+            full
+        ) > last_beat(
+            trailer
+        ))
+      page = full;
+    if (page < 0) continue;
+    shared = shares_decoder(trailer, page);
+    shown  = port_reads[trailer].first_valid;
     corner = "";
-    foreach (pages[k]) begin
-      longint unsigned earliest;
-      longint unsigned latest;
-      longint unsigned closed;
-      open_bounds(pages[k], earliest, latest);
-      closed = port_reads[pages[k]].status == 0 ? '1 : port_reads[pages[k]].status + 2;
-      if (choice >= latest && choice <= closed) open = pages[k];
-      else if (choice >= earliest && choice < latest) unsure = 1;
-      if (choice == closed) corner = "in the last cycle a page read is open";
-      if (choice == closed + 1) corner = "in the first cycle after a page read closed";
-      if (choice == latest && earliest == latest)
-        corner = "in the first cycle a page read is open";
-    end
-    predicted = (open >= 0) ? 1 : 0;
-    observed  = -1;
-    foreach (pages[k]) begin
-      int shared;
-      shared = shares_decoder(trailer, pages[k]);
-      if (shared >= 0 && observed < 0) observed = shared ? 0 : 1;
-    end
-    $display("- trailer read of %s: command %0d, beats %0d to %0d, status %0d, decoder %0d by the rule, %0d by the beats%s",
-             addr_text(port_reads[trailer].addr), port_reads[trailer].command,
-             first_beat(trailer), last_beat(trailer), port_reads[trailer].status, predicted,
-             observed, unsure ? ", request not known" : "");
-    if (unsure || observed < 0) continue;
+    if (shown <= first_beat(page) + EDGE_NEAR) corner = "at the start of a page";
+    foreach (port_reads[other])
+    if (other != trailer && !port_reads[other].full &&
+          port_reads[other].addr[26:23] == EDGE_WALK_CHAN && last_beat(
+            other
+        ) + 1 == shown)
+      corner = "in the first cycle after the trailer read before it";
+    if (last_beat(trailer) + EDGE_NEAR + 2 * TRAILER_BEATS >= last_beat(page))
+      corner = "at the end of a page";
     checked++;
-    if (predicted != observed)
+    if (shared != 0)
       tb_error($sformatf(
-               "trailer read of %s commanded in cycle %0d went to decoder %0d, the page reads open in cycle %0d give decoder %0d",
-               addr_text(port_reads[trailer].addr),
-               port_reads[trailer].command,
-               observed,
-               choice,
-               predicted
+               "trailer read of %s shown in cycle %0d, beats %0d to %0d, %s the decoder of the page read of %s (beats %0d to %0d)",
+               addr_text(
+                   port_reads[trailer].addr
+               ),
+               shown,
+               first_beat(
+                   trailer
+               ),
+               last_beat(
+                   trailer
+               ),
+               shared > 0 ? "went into" : "met unclear beats of",
+               addr_text(
+                   port_reads[page].addr
+               ),
+               first_beat(
+                   page
+               ),
+               last_beat(
+                   page
+               )
                ));
     if (corner == "") continue;
     hits[corner] = hits.exists(corner) ? hits[corner] + 1 : 1;
-    $display("[%0d] trailer read of %s commanded in cycle %0d, chosen %s: decoder %0d", cycle,
-             addr_text(port_reads[trailer].addr), port_reads[trailer].command, corner, observed);
+    $display("[%0d] trailer read of %s shown %s: beats %0d to %0d beside the page read of %s",
+             cycle, addr_text(port_reads[trailer].addr), corner, first_beat(trailer), last_beat(
+             trailer), addr_text(port_reads[page].addr));
   end
-  $display("[%0d] %0d pass 2 trailer reads checked against the rule", cycle, checked);
-endtask
-
-// Cycles of one run of the edge dump, counted from its RESUME
-typedef struct {
-  longint signed page_status_valid;
-  longint signed statuses[$];
-  longint signed trailers[$];
-} edge_times_t;
-
-// One RESUME of the edge dump with the walk's channel at the read time
-// given. fq takes the status of a channel only in every CHANNELS-th cycle,
-// so the RESUME starts phase cycles after a multiple of CHANNELS, which moves
-// the page statuses against the trailer reads.
-task automatic edge_run(int walk_read_time, int phase, ref int hits[string],
-                        ref edge_times_t times);
-  log_record_t seen[$];
-  longint unsigned start;
-  bit first_page;
-  flash_chan_read_time[EDGE_WALK_CHAN] = walk_read_time;
-  start_port_reads();
-  drain_log(seen);
-  while (cycle % CHANNELS != phase) @(posedge clk);
-  start = cycle;
-  large_resume(scan, 1, 0);
-  port_watch_on = 0;
-  $display("[%0d] walk channel read time %0d, RESUME in phase %0d", cycle, walk_read_time, phase);
-  check_edge_decoders(pass2_first_trailer, hits);
-  check_pass2_bound($sformatf("walk channel read time %0d", walk_read_time), pass2_trailer_reads,
-                    pass2_full_reads, largest_read_time(pass2_first_trailer));
-  times.statuses.delete();
-  times.trailers.delete();
-  first_page = 1;
-  foreach (port_reads[index]) begin
-    if (port_reads[index].command < pass2_first_trailer) continue;
-    if (port_reads[index].full) begin
-      if (first_page) times.page_status_valid = longint'(port_reads[index].status_valid - start);
-      first_page = 0;
-      times.statuses.push_back(longint'(port_reads[index].status - start));
-    end else if (port_reads[index].addr[26:23] == EDGE_WALK_CHAN) begin
-      times.trailers.push_back(longint'(port_reads[index].command - start));
-    end
-  end
-endtask
-
-// Offsets of trailer commands after page statuses for a walk read time
-// changed by change from the first run and a RESUME in phase. Every cycle of
-// read time moves the first page's status and each trailer read by what the
-// first two runs measured, and the status then waits for fq's next visit of
-// its channel. A trailer read commanded 6 cycles after a status waits behind
-// the next page, so the prediction ends there. Bit o - 5 of the result is set
-// for an offset o of 5, 6 or 7 cycles.
-function automatic int edge_offsets(edge_times_t base, edge_times_t shifted, int change,
-                                    int phase);
-  longint signed valid;
-  longint signed status;
-  int found;
-  valid  = base.page_status_valid + change * (shifted.page_status_valid - base.page_status_valid);
-  status = valid;
-  while ((status + phase - base.statuses[0]) % CHANNELS != 0) status++;
-  found = 0;
-  foreach (base.statuses[k]) begin
-    bit stop;
-    stop = 0;
-    for (int j = 0; j < base.trailers.size() && j < shifted.trailers.size(); j++) begin
-      longint signed offset;
-      offset = base.trailers[j] + change * (shifted.trailers[j] - base.trailers[j]) -
-          (status + base.statuses[k] - base.statuses[0]);
-      if (offset >= 5 && offset <= 7) found |= 1 << (offset - 5);
-      if (offset == 6) stop = 1;
-    end
-    if (stop) return found;
-  end
-  return found;
+  $display("[%0d] %0d trailer reads beside a page read checked", cycle, checked);
+  if (checked == 0) tb_error("no trailer read of the walk's channel came beside a page read");
 endfunction
 
-// A dump in two blocks on one channel, with empty blocks on a second channel
-// between them in the scan. The walk reads the empty blocks while the pages
-// of the first block are read in full one at a time. Two runs measure how the
-// walk's trailer reads move with the read time of its channel, and later runs
-// pick read times and start phases that put a trailer command 5, 6 and 7
-// cycles after the status of a page read. Its decoder is then chosen in the
-// last cycle that page read is open, in the first cycle after it closed,
-// which is the pick of the next page read or the cycle before it, and in the
-// first cycle the next page read is open. fq sends one command a cycle, scan
-// reads first, so the ports never show a trailer read and a page read
-// commanded in one cycle.
+// One RESUME of the edge dump with the walk's channel at the read time
+// given, started phase cycles after a multiple of CHANNELS
+task automatic edge_run(int walk_read_time, int phase, ref int hits[string]);
+  flash_chan_read_time[EDGE_WALK_CHAN] = walk_read_time;
+  while (cycle % CHANNELS != phase) @(posedge clk);
+  large_resume(scan, 1, 0);
+  $display("[%0d] walk channel read time %0d, RESUME in phase %0d", cycle, walk_read_time, phase);
+  check_edge_decoders(hits);
+endtask
+
+// A dump in two blocks of eight on two dies of one channel, with empty
+// blocks on the four dies of a second channel between them in the scan.
+// The pages are read in full one after the other on their channel while the
+// second channel's dies read their empty blocks. A trailer read that comes
+// while a page flows must take the decoder with nothing bound, not the
+// page's, and the runs vary the read time of the second channel and the
+// start phase until trailer reads have come at the start of a page, at its
+// end and in the first cycle after the trailer read before them. The result
+// of every run matches the model, and the reads at the ports follow the
+// walk and the head rule.
 task automatic test_large_resume_decoder_edges();
   model_entry_t entries[$];
   model_dump dump;
   scan_block_t blocks[$];
   bit [26:0] where[int];
   int hits[string];
-  edge_times_t base;
-  edge_times_t shifted;
-  edge_times_t times;
   string corners[3];
   int runs;
-  int missing;
 
   default_config();
   cfg.generation = 31;
@@ -1357,15 +1285,14 @@ task automatic test_large_resume_decoder_edges();
     entries.push_back('{index * 17 + 2, index % 4, 64'(index) << 21, index});
   end
   dump = psb_model::predict_dump(cfg, entries, dram_errors);
-  if (dump.n + 1 != 2 * FETCH_SLOTS_SEEN)
-    tb_fail($sformatf("the dump has %0d pages, the test needs %0d", dump.n + 1,
-                      2 * FETCH_SLOTS_SEEN));
+  if (dump.n + 1 != 2 * EDGE_PAGES)
+    tb_fail($sformatf("the dump has %0d pages, the test needs %0d", dump.n + 1, 2 * EDGE_PAGES));
   flash_cmd_idle_pct = 0;
-  flash_fr_idle_pct = 0;
+  flash_fr_idle_pct  = 0;
   flash_sts_idle_pct = 0;
 
   erase_all();
-  pages_per_block = FETCH_SLOTS_SEEN;
+  pages_per_block = EDGE_PAGES;
   blocks.push_back('{EDGE_PAGE_CHAN, 0, 300});
   blocks.push_back('{EDGE_PAGE_CHAN, 1, 301});
   preload_dump(dump, blocks, where);
@@ -1376,51 +1303,42 @@ task automatic test_large_resume_decoder_edges();
   scan.push_back(blocks[1]);
   restart_for_resume(scan);
 
-  // a trailer command 5, 6 and 7 cycles after a page status
   corners = '{
-      "in the last cycle a page read is open",
-      "in the first cycle after a page read closed",
-      "in the first cycle a page read is open"
+      "at the start of a page",
+      "at the end of a page",
+      "in the first cycle after the trailer read before it"
   };
-  edge_run(EDGE_WALK_READ_TIME, 0, hits, base);
-  edge_run(EDGE_WALK_READ_TIME + 1, 0, hits, shifted);
-  runs = 2;
-  for (int step = 0; step <= 2 * (EDGE_WALK_LONGEST - EDGE_WALK_SHORTEST); step++) begin
-    int change;
-    change = (step % 2 == 0) ? step / 2 : -(step / 2 + 1);
-    if (EDGE_WALK_READ_TIME + change < EDGE_WALK_SHORTEST ||
-        EDGE_WALK_READ_TIME + change > EDGE_WALK_LONGEST)
-      continue;
-    for (int phase = 0; phase < CHANNELS; phase++) begin
-      missing = 0;
-      foreach (corners[offset]) if (!hits.exists(corners[offset])) missing |= 1 << offset;
-      if (missing == 0 || runs >= EDGE_RUNS) break;
-      if ((change == 0 || change == 1) && phase == 0) continue;
-      if ((edge_offsets(base, shifted, change, phase) & missing) == 0) continue;
-      edge_run(EDGE_WALK_READ_TIME + change, phase, hits, times);
-      runs++;
-    end
-    if (missing == 0 || runs >= EDGE_RUNS) break;
+  runs = 0;
+  for (int step = 0; runs < EDGE_RUNS; step++) begin
+    int read_time;
+    int missing;
+    read_time = EDGE_WALK_READ_TIME + ((step % 2 == 0) ? step / 2 : -(step / 2 + 1)) * 7;
+    if (read_time < EDGE_WALK_SHORTEST || read_time > EDGE_WALK_LONGEST) break;
+    missing = 0;
+    foreach (corners[corner]) if (!hits.exists(corners[corner])) missing++;
+    if (missing == 0 && runs >= 2) break;
+    edge_run(read_time, (step * 5) % CHANNELS, hits);
+    runs++;
   end
 
-  foreach (corners[offset]) begin
-    $display("large_resume_decoder_edges: trailer reads chosen %s: %0d", corners[offset],
-             hits.exists(corners[offset]) ? hits[corners[offset]] : 0);
-    if (!hits.exists(corners[offset]))
-      tb_error($sformatf("no trailer read chosen %s in %0d runs", corners[offset], runs));
+  foreach (corners[corner]) begin
+    $display("large_resume_decoder_edges: trailer reads shown %s: %0d", corners[corner],
+             hits.exists(corners[corner]) ? hits[corners[corner]] : 0);
+    if (!hits.exists(corners[corner]))
+      tb_error($sformatf("no trailer read shown %s in %0d runs", corners[corner], runs));
   end
 endtask
 
 // A dump of 42 pages in blocks of 16 on three channels whose read times
-// differ. Pass 2 is bounded with the largest read time seen at the ports.
+// differ. The read time of each channel at the ports must be the one set,
+// pass 2 must read every page up to the seal in full, and each pass must end
+// within the bound taken at the largest read time of the channels it reads.
 task automatic test_large_resume_read_times();
   model_entry_t entries[$];
   model_dump dump;
   scan_block_t blocks[$];
   bit [26:0] where[int];
-  log_record_t seen[$];
   int read_times[int];
-  int largest;
 
   default_config();
   cfg.generation = 41;
@@ -1444,78 +1362,77 @@ task automatic test_large_resume_read_times();
   preload_dump(dump, blocks, where);
   scan = blocks;
   restart_for_resume(scan);
-  start_port_reads();
-  drain_log(seen);
   large_resume(scan, 1, 0);
-  port_watch_on = 0;
 
   foreach (read_times[chan]) begin
     $display("[%0d] channel %0d: read time %0d at the ports", cycle, chan, port_read_time(chan));
     if (port_read_time(chan) != read_times[chan] + FLASH_READ_EXTRA)
-      tb_error($sformatf("channel %0d reads in %0d cycles at the ports, set to %0d", chan,
-                         port_read_time(chan), read_times[chan] + FLASH_READ_EXTRA));
+      tb_error($sformatf(
+               "channel %0d reads in %0d cycles at the ports, set to %0d",
+               chan,
+               port_read_time(
+                   chan
+               ),
+               read_times[chan] + FLASH_READ_EXTRA
+               ));
   end
-  if (pass2_trailer_reads != dump.n + 2 || pass2_full_reads != dump.n)
+  check_pass2_reads("three read times", dump.n + 2, dump.n);
+  if (pass_figures.size() != 0 && pass_figures[$].read_time != 640 + FLASH_READ_EXTRA)
     tb_error($sformatf(
-             "pass 2 read %0d trailers and %0d pages in full, the dump gives %0d and %0d",
-             pass2_trailer_reads,
-             pass2_full_reads,
-             dump.n + 2,
-             dump.n
+             "pass 2 bounded at R = %0d, the largest read time is %0d",
+             pass_figures[$].read_time,
+             640 + FLASH_READ_EXTRA
              ));
-  largest = largest_read_time(pass2_first_trailer);
-  check_pass2_bound($sformatf("largest read time %0d", largest), pass2_trailer_reads,
-                    pass2_full_reads, largest);
 endtask
 
-// Page reads picked while the walk stood on their channel, each followed by
-// the walk's next trailer read on another die of that channel, commanded
-// before the page's last beat. That trailer read must get its beats only
-// after the page's last beat.
-function automatic int trailers_behind_lapse(longint unsigned from);
+// Trailer reads of one die commanded while a full read of another die of the
+// same channel is between its command and its last beat, from the cycle
+// given on. Their beats must come after the full read's last beat, because
+// a channel returns its data in command order.
+function automatic int trailers_behind_pages_of_channel(longint unsigned from);
   int found;
   found = 0;
   foreach (port_reads[page]) begin
-    int ahead;
-    int following;
     if (!port_reads[page].full || port_reads[page].command < from) continue;
-    ahead = -1;
-    following  = -1;
-    foreach (port_reads[index]) begin
-      if (port_reads[index].full || port_reads[index].command < from) continue;
-      if (port_reads[index].command < port_reads[page].command) ahead = index;
-      if (port_reads[index].command > port_reads[page].command && following < 0) following = index;
+    for (int index = page + 1; index < port_reads.size(); index++) begin
+      if (port_reads[index].command > last_beat(page)) break;
+      if (port_reads[index].full || port_reads[index].addr[26:23] != port_reads[page].addr[26:23] ||
+          die_key(
+              port_reads[index].addr
+          ) == die_key(
+              port_reads[page].addr
+          ))
+        continue;
+      found++;
+      $display(
+          "[%0d] full read of %s commanded in cycle %0d, beats %0d to %0d: trailer read of %s commanded in cycle %0d, beats %0d to %0d",
+          cycle, addr_text(port_reads[page].addr), port_reads[page].command, first_beat(page),
+          last_beat(page), addr_text(port_reads[index].addr), port_reads[index].command,
+          first_beat(index), last_beat(index));
+      if (first_beat(index) <= last_beat(page))
+        tb_error($sformatf(
+                 "trailer read of %s got a beat before the last beat of the full read ahead",
+                 addr_text(
+                     port_reads[index].addr
+                 )
+                 ));
     end
-    if (ahead < 0 || following < 0) continue;
-    if (port_reads[ahead].addr[26:23] != port_reads[page].addr[26:23] ||
-        port_reads[following].addr[26:23] != port_reads[page].addr[26:23] ||
-        port_reads[following].addr[22:21] == port_reads[page].addr[22:21] ||
-        port_reads[following].command > last_beat(page))
-      continue;
-    found++;
-    $display("[%0d] page read of %s commanded in cycle %0d with the walk on its channel, beats %0d to %0d: trailer read of %s commanded in cycle %0d, beats %0d to %0d",
-             cycle, addr_text(port_reads[page].addr), port_reads[page].command, first_beat(page),
-             last_beat(page), addr_text(port_reads[following].addr), port_reads[following].command,
-             first_beat(following), last_beat(following));
-    if (first_beat(following) <= last_beat(page))
-      tb_error($sformatf("trailer read of %s got a beat before the last beat of the page ahead",
-                         addr_text(port_reads[following].addr)));
   end
   return found;
 endfunction
 
-// Pages 0 to 3 on one channel and the rest in blocks of four on the dies of
-// a second channel. Pages of the first block are picked once the walk moves
-// to the second channel. The walk fills the eight fetch slots with the pages
-// of die 0 and waits in die 1, and in that lapse a page of die 0 is picked.
-// The verdict of a page of the first channel frees a slot, and the walk's
-// next trailer read on die 1 is commanded while that page is still read.
+// Pages 0 to 3 on one channel, the rest in blocks of four on the four dies
+// of a second channel and the last ones on a third. The four dies of the
+// second channel walk side by side, so trailer reads of one die are
+// commanded while a full read of another die of that channel is in flight,
+// and their beats wait behind it. Pass 2 must read every page up to the
+// seal in full, and each pass must end within its bound, which charges
+// that wait to the channel.
 task automatic test_large_resume_lapse_die();
   model_entry_t entries[$];
   model_dump dump;
   scan_block_t blocks[$];
   bit [26:0] where[int];
-  log_record_t seen[$];
   int behind;
 
   default_config();
@@ -1527,7 +1444,7 @@ task automatic test_large_resume_lapse_die();
   if (dump.n + 1 < 10 || dump.n + 1 > 24)
     tb_fail($sformatf("the dump has %0d pages, the test needs 10 to 24", dump.n + 1));
   flash_cmd_idle_pct = 0;
-  flash_fr_idle_pct = 0;
+  flash_fr_idle_pct  = 0;
   flash_sts_idle_pct = 0;
 
   erase_all();
@@ -1538,21 +1455,17 @@ task automatic test_large_resume_lapse_die();
   preload_dump(dump, blocks, where);
   scan = blocks;
   restart_for_resume(scan);
-  start_port_reads();
-  drain_log(seen);
   large_resume(scan, 1, 0);
-  port_watch_on = 0;
 
-  behind = trailers_behind_lapse(pass2_first_trailer);
-  $display("[%0d] %0d trailer reads on another die waited behind a page picked in a lapse", cycle,
+  behind = 0;
+  foreach (resume_phases[index])
+    if (resume_phases[index].kind == PH_PASS2)
+      behind = trailers_behind_pages_of_channel(resume_phases[index].start);
+  $display("[%0d] %0d trailer reads of pass 2 waited behind a full read of another die", cycle,
            behind);
   if (behind == 0)
-    tb_error("no trailer read on another die of the walk's channel waited behind a lapse page");
-  if (pass2_full_reads != dump.n)
-    tb_error($sformatf("pass 2 read %0d pages in full, the dump gives %0d", pass2_full_reads,
-                       dump.n));
-  check_pass2_bound("lapse", pass2_trailer_reads, pass2_full_reads,
-                    largest_read_time(pass2_first_trailer));
+    tb_error("no trailer read of pass 2 was commanded behind a full read of another die");
+  check_pass2_reads("four dies of one channel", scan_trailers(), dump.n);
 endtask
 
 // Pass 2 of a fall-back at the ports
@@ -1688,23 +1601,20 @@ endtask
 task automatic fallback_resume(output pass2_run_t runs[$], output longint unsigned done_at,
                                input int passes = 2);
   restart_for_resume(scan);
-  resume_done_cycle(done_at);
-  start_port_reads();
   large_resume(scan, 1, 1);
-  port_watch_on = 0;
-  resume_done_cycle(done_at);
+  done_at = (resume_phases.size() != 0) ? resume_phases[$].ends : 0;
   split_pass2(runs);
-  if (done_at == 0) tb_error("no RESUME_DONE in the event log");
   if (runs.size() != passes)
     tb_error($sformatf("%0d pass 2 runs at the ports, the fall-back gives %0d", runs.size(), passes
              ));
 endtask
 
 // A pass 2 that ends in a fall-back, and the pass 2 after it, each within
-// its own bound. The first is counted to the command of generation 4's
-// first seal copy and the second to RESUME_DONE, and the seal check between
-// them, with its failing copy, is not counted. When the seal of generation 5
-// fails instead, only generation 4 has a pass 2, with the usual bound.
+// its own bound with its own reads per die. The first is counted to the
+// command of generation 4's first seal copy and the second to RESUME_DONE,
+// and the seal check between them, with its failing copy, is not counted.
+// When the seal of generation 5 fails instead, only generation 4 has a pass
+// 2. Pass 1 is bounded too, up to the first seal copy.
 task automatic test_large_fallback_bound();
   model_dump newer;
   model_dump older;
@@ -1713,6 +1623,7 @@ task automatic test_large_fallback_bound();
   longint unsigned done_at;
 
   for (int layout = 0; layout < 2; layout++) begin
+    pass_figures_t passes2[$];
     int passes;
     string failing;
     passes  = (layout == 0) ? 2 : 1;
@@ -1720,30 +1631,29 @@ task automatic test_large_fallback_bound();
     if (layout == 1) failing = "the seal";
     fallback_layout(newer, older, trailers, layout == 1);
     fallback_resume(runs, done_at, passes);
-    if (runs.size() != passes) continue;
+    foreach (pass_figures[index])
+    if (pass_figures[index].kind == PH_PASS2) passes2.push_back(pass_figures[index]);
+    if (runs.size() != passes || passes2.size() != passes) continue;
 
     foreach (runs[run]) begin
-      longint unsigned ends;
       longint unsigned window;
-      longint unsigned bound;
       bit [31:0] generation;
       bit last;
       int pages;
       last = run == passes - 1;
       generation = (passes == 2 && run == 0) ? 5 : 4;
       pages = (generation == 5) ? newer.n : older.n;
-      ends = last ? done_at : runs[run].seal_copy_cycle;
       if (last && runs[run].seal_copy_cycle != 0)
         tb_error("a seal copy was read after the pass 2 of generation 4");
-      if (ends <= runs[run].first_trailer) begin
+      if (passes2[run].start != runs[run].first_trailer ||
+          passes2[run].ends != (last ? done_at : runs[run].seal_copy_cycle))
         tb_error($sformatf(
-                 "pass 2 of generation %0d starts in cycle %0d and ends in cycle %0d",
+                 "pass 2 of generation %0d counted from cycle %0d to %0d, its first trailer read is in %0d",
                  generation,
-                 runs[run].first_trailer,
-                 ends
+                 passes2[run].start,
+                 passes2[run].ends,
+                 runs[run].first_trailer
                  ));
-        continue;
-      end
       if (runs[run].trailers != trailers || runs[run].pages != pages)
         tb_error($sformatf(
                  "pass 2 of generation %0d read %0d trailers and %0d pages in full, the layout gives %0d and %0d",
@@ -1753,14 +1663,11 @@ task automatic test_large_fallback_bound();
                  trailers,
                  pages
                  ));
-      window = ends - runs[run].first_trailer;
-      bound  = pass2_bound(trailers, pages, flash_read_time + FLASH_READ_EXTRA, !last);
+      window = passes2[run].ends - passes2[run].start;
       $display(
           "[%0d] %s fails, pass 2 of generation %0d: %0d cycles at the ports from cycle %0d for %0d trailer reads and %0d pages, bound %0d (%.2f of it)",
-          cycle, failing, generation, window, runs[run].first_trailer, trailers, pages, bound,
-          real'(window) / real'(bound));
-      if (window > bound)
-        tb_error($sformatf("pass 2 of generation %0d took longer than its bound", generation));
+          cycle, failing, generation, window, passes2[run].start, trailers, pages,
+          passes2[run].bound, real'(window) / real'(passes2[run].bound));
     end
     if (passes == 2)
       $display(
@@ -1771,10 +1678,13 @@ task automatic test_large_fallback_bound();
   end
 endtask
 
-// Every read status held back far past the verdict of its read. The next
-// scan read on a free die comes before the status of the last, a seal copy
-// of the fall-back meets a page read of the failed pass 2 that waits for its
-// status, and RESUME ends only after the last status is taken.
+// Every read status held back far past the verdict of its read, which also
+// holds the statuses queued behind it on its channel. A die waits for its
+// own status before its next command, and no other die waits for it, so in
+// pass 1 reads are commanded while reads of other dies wait for their
+// statuses. The first seal copy of the fall-back meets a page read of the
+// failed pass 2 that waits for its status, and RESUME ends only after the
+// last status is taken.
 localparam int STATUS_HOLD = 2000;
 
 task automatic test_large_slow_status();
@@ -1809,128 +1719,85 @@ task automatic test_large_slow_status();
   final_beat  = 0;
   first_full  = port_reads.size();
   foreach (port_reads[index]) begin
-    if (last_beat(index) == 0 || port_reads[index].status == 0)
-      tb_error($sformatf(
-               "read of %s commanded in cycle %0d has no last beat or status",
-               addr_text(
-                   port_reads[index].addr
-               ),
-               port_reads[index].command
-               ));
     if (port_reads[index].status > last_status) last_status = port_reads[index].status;
-    if (last_beat(index) > final_beat)
-      final_beat = last_beat(index);
+    if (last_beat(index) > final_beat) final_beat = last_beat(index);
     if (port_reads[index].full && index < first_full) first_full = index;
   end
 
-  // pass 1: a trailer read followed by one on a die that was free at its
-  // last beat
-  pairs = 0;
+  // pass 1: reads commanded while a read of another die waits for its status
   early = 0;
-  for (int index = 0; index + 1 < first_full; index++) begin
-    port_read_t read;
-    port_read_t next;
-    bit die_free;
-    read = port_reads[index];
-    next = port_reads[index+1];
-    if (next.addr[26:21] == read.addr[26:21]) continue;
-    die_free = 1;
-    for (int earlier = 0; earlier < index; earlier++)
-    if (port_reads[earlier].addr[26:21] == next.addr[26:21] &&
-          port_reads[earlier].status >= last_beat(index))
-      die_free = 0;
-    if (!die_free) continue;
-    pairs++;
-    if (next.command < read.status) early++;
-    else
-      tb_error($sformatf(
-               "trailer read of %s waited for the status of %s: last beat %0d, status %0d, next command %0d",
-               addr_text(
-                   next.addr
-               ),
-               addr_text(
-                   read.addr
-               ),
-               last_beat(index),
-               read.status,
-               next.command
-               ));
+  for (int index = 0; index < first_full; index++) begin
+    for (int earlier = index - 1; earlier >= 0; earlier--) begin
+      if (die_key(port_reads[earlier].addr) == die_key(port_reads[index].addr)) continue;
+      if (last_beat(
+              earlier
+          ) < port_reads[index].command &&
+              port_reads[earlier].status > port_reads[index].command) begin
+        early++;
+        break;
+      end
+    end
   end
   $display(
-      "[%0d] pass 1: %0d of %0d trailer reads on a free die commanded before the status of the read before them",
-      cycle, early, pairs);
-  if (pairs == 0) tb_error("pass 1 never moved to a free die");
+      "[%0d] pass 1: %0d of %0d trailer reads commanded while a read of another die waited for its status",
+      cycle, early, first_full);
+  if (early == 0)
+    tb_error("no read of pass 1 was commanded while another die waited for its status");
 
-  // seal copies alone from command to last beat, and the first copy of
-  // generation 4 meeting an open page read of generation 5
+  // the first copy of generation 4 meeting a page read of generation 5 that
+  // waits for its status
   met = 0;
   foreach (port_reads[index]) begin
     port_read_t copy;
     copy = port_reads[index];
-    if (!copy.full || !holds_seal(copy.addr)) continue;
+    if (runs.size() != 2 || !copy.full || copy.command != runs[0].seal_copy_cycle) continue;
     foreach (port_reads[other]) begin
-      if (other == index) continue;
-      if (port_reads[other].command <= last_beat(index) &&
-          last_beat(other) >= copy.command)
-        tb_error($sformatf(
-                 "read of %s in cycles %0d to %0d beside seal copy %s in %0d to %0d",
-                 addr_text(
-                     port_reads[other].addr
-                 ),
-                 port_reads[other].command,
-                 last_beat(other),
-                 addr_text(
-                     copy.addr
-                 ),
-                 copy.command,
-                 last_beat(index)
-                 ));
-      if (runs.size() == 2 && copy.command == runs[0].seal_copy_cycle &&
-          port_reads[other].full && !holds_seal(
+      if (!port_reads[other].full || holds_seal(
               port_reads[other].addr
-          ) && port_reads[other].command < copy.command &&
-              port_reads[other].status > copy.command) begin
-        met++;
-        $display(
-            "[%0d] seal copy %s commanded in cycle %0d, page read of %s open from %0d, last beat %0d, status %0d",
-            cycle, addr_text(copy.addr), copy.command, addr_text(port_reads[other].addr),
-            port_reads[other].command, last_beat(other),
-            port_reads[other].status);
-      end
+          ) || port_reads[other].command >= copy.command ||
+              port_reads[other].status <= copy.command)
+        continue;
+      met++;
+      $display(
+          "[%0d] seal copy %s commanded in cycle %0d, page read of %s commanded in %0d, last beat %0d, status %0d",
+          cycle, addr_text(copy.addr), copy.command, addr_text(port_reads[other].addr),
+          port_reads[other].command, last_beat(other), port_reads[other].status);
     end
   end
-  if (met == 0) tb_error("the first seal copy of generation 4 met no open page read");
+  if (met == 0)
+    tb_error("the first seal copy of generation 4 met no page read waiting for its status");
 
-  // A verdict frees its slot before the status, but the channel stays taken
-  // until then, so the next page read of that channel is commanded only
-  // after the status of the one before
+  // each full read of pass 2 followed on its die only after its status
   pairs = 0;
   foreach (port_reads[index]) begin
-    port_read_t page;
-    page = port_reads[index];
-    if (!page.full || holds_seal(page.addr)) continue;
+    if (!port_reads[index].full || holds_seal(port_reads[index].addr)) continue;
     for (int next = index + 1; next < port_reads.size(); next++) begin
-      if (!port_reads[next].full || holds_seal(port_reads[next].addr) ||
-          port_reads[next].addr[26:23] != page.addr[26:23])
-        continue;
+      if (die_key(port_reads[next].addr) != die_key(port_reads[index].addr)) continue;
       pairs++;
-      if (port_reads[next].command <= page.status)
+      if (port_reads[next].command <= port_reads[index].status)
         tb_error($sformatf(
-                 "page read of %s commanded in cycle %0d, the page read of %s on its channel had its status in %0d",
-                 addr_text(port_reads[next].addr), port_reads[next].command,
-                 addr_text(page.addr), page.status));
+                 "read of %s commanded in cycle %0d, the full read of %s on its die had its status in %0d",
+                 addr_text(
+                     port_reads[next].addr
+                 ),
+                 port_reads[next].command,
+                 addr_text(
+                     port_reads[index].addr
+                 ),
+                 port_reads[index].status
+                 ));
       break;
     end
   end
-  $display("[%0d] %0d page reads followed another on its channel", cycle, pairs);
-  if (pairs == 0) tb_error("no two page reads on one channel");
+  $display("[%0d] %0d full reads followed by another read on their die", cycle, pairs);
+  if (pairs == 0) tb_error("no full read was followed by another read on its die");
 
   // the end of RESUME after the last status
   $display("[%0d] last beat of any read in cycle %0d, last status %0d, RESUME_DONE %0d", cycle,
            final_beat, last_status, done_at);
-  if (last_status <= final_beat + PASS2_VERDICT + PASS2_END)
+  if (last_status <= final_beat + PASS_VERDICT + PASS_END)
     tb_error("the last status came too soon to outlast the verdicts");
-  if (done_at <= last_status || done_at > last_status + 3)
+  if (done_at <= last_status)
     tb_error(
         $sformatf(
         "RESUME_DONE in cycle %0d, the last status was taken in cycle %0d", done_at, last_status));

@@ -2,163 +2,817 @@
 
 scan_block_t scan[$];
 
-// Pass 2 watch. Per decoder we count the cycles with a page read open, and
-// the cycles in a row it goes without one while a page waits in a fetch slot
-// whose channel has no read between command and status at the ports and is
-// not held back as the walk's channel. More than DECODER_IDLE_LIMIT of those
-// is an error in any test. We also count the times the walk waited for the
-// verdict of an earlier copy. The figures cover every pass 2 since the last
-// clear_pass2_watch.
 `ifdef PSB_LARGE
 localparam int RESUME_DECODERS = 2;
 `else
 localparam int RESUME_DECODERS = 1;
 `endif
-localparam int DECODER_IDLE_LIMIT = 64;
-localparam int PASS2_PHASE = 2;
-localparam int FETCH_SLOTS_SEEN = 8;
 
-int chan_reads_open[MAX_CHANNELS];
-longint unsigned pass2_cycles;
-int pass2_full_reads;
-int pass2_trailer_reads;
-longint unsigned pass2_open_cycles[RESUME_DECODERS];
-int pass2_page_reads[RESUME_DECODERS];
-int decoder_idle_run[RESUME_DECODERS];
-int decoder_idle_most;
-bit decoder_idle_reported;
-int copy_waits;
-bit copy_wait_seen;
-longint unsigned pass2_first_trailer;
-bit resume_full_seen;
+// Figures of the pass bound
+localparam int PASS_REQUEST = 6;
+localparam int PASS_STATUS = CHANNELS + 3;
+localparam int PASS_PAGE = 2 * PAGE_BEATS;
+localparam int PASS_TRAILER = 2 * TRAILER_BEATS;
+localparam int PASS_NEXT = 6;
+localparam int PASS_VERDICT = 485;
+localparam int PASS_CODEWORD = 2 * CODEWORD_BEATS;
+localparam int PASS_READOUT = 128;
+localparam int PASS_END = 10;
 
-function automatic void clear_pass2_watch();
-  pass2_cycles = 0;
-  pass2_full_reads = 0;
-  pass2_trailer_reads = 0;
-  decoder_idle_most = 0;
-  copy_waits = 0;
-  pass2_first_trailer = 0;
-  resume_full_seen = 0;
-  for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
-    pass2_open_cycles[decoder] = 0;
-    pass2_page_reads[decoder] = 0;
-  end
-endfunction
-
-// The watch reads resume signals that the synthesized netlist does not keep,
-// so a netlist build (PSB_NETLIST) leaves it out and its figures stay zero.
-`ifndef PSB_NETLIST
-always @(posedge clk) begin
-  if (!rst_n) begin
-    for (int chan = 0; chan < MAX_CHANNELS; chan++) chan_reads_open[chan] = 0;
-    for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) decoder_idle_run[decoder] = 0;
-  end else begin
-    bit in_pass2;
-    bit page_waits;
-    bit copy_wait;
-    in_pass2 = int'(u_dut.u_top.u_resume.u_scan.phase_r) == PASS2_PHASE &&
-        u_dut.u_top.u_resume.u_scan.o_busy && !u_dut.u_top.u_resume.u_scan.o_drain;
-
-    // a page in a slot that could go to a free decoder
-    page_waits = 0;
-    for (int slot = 0; slot < FETCH_SLOTS_SEEN; slot++) begin
-      int chan;
-      chan = int'(u_dut.u_top.u_resume.u_fetch.addr_r[slot].chan);
-      if (u_dut.u_top.u_resume.u_fetch.valid_r[slot] &&
-          !u_dut.u_top.u_resume.u_fetch.issued_r[slot] && chan_reads_open[chan] == 0 &&
-          (u_dut.u_top.u_resume.walk_idle || chan != int'(u_dut.u_top.u_resume.walk_chan)))
-        page_waits = 1;
-    end
-
-    if (in_pass2) pass2_cycles++;
-    copy_wait = in_pass2 && u_dut.u_top.u_resume.u_scan.walk_wait_r &&
-        u_dut.u_top.u_resume.pending;
-    if (copy_wait && !copy_wait_seen) copy_waits++;
-    copy_wait_seen = copy_wait;
-    for (int decoder = 0; decoder < RESUME_DECODERS; decoder++) begin
-      bit open;
-      open = u_dut.u_top.u_resume.u_fetch.open_r[decoder];
-      if (in_pass2 && open) pass2_open_cycles[decoder]++;
-      if (in_pass2 && u_dut.u_top.u_resume.u_fetch.o_issue[decoder])
-        pass2_page_reads[decoder]++;
-      if (in_pass2 && !open && page_waits) decoder_idle_run[decoder]++;
-      else decoder_idle_run[decoder] = 0;
-      if (decoder_idle_run[decoder] > decoder_idle_most)
-        decoder_idle_most = decoder_idle_run[decoder];
-      if (decoder_idle_run[decoder] > DECODER_IDLE_LIMIT && !decoder_idle_reported) begin
-        decoder_idle_reported = 1;
-        tb_error($sformatf(
-                 "decoder %0d without a page read for %0d cycles while a page waits on a free channel",
-                 decoder,
-                 decoder_idle_run[decoder]
-                 ));
-      end
-    end
-
-    // reads at the ports, from command to status
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      if (fc_sts_valid[chan] && fc_sts_ready[chan] && fc_sts[chan].tag[FTAG_W-1] &&
-          chan_reads_open[chan] != 0)
-        chan_reads_open[chan]--;
-      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
-        chan_reads_open[chan]++;
-        if (in_pass2 && fc_cmd[chan].op == FOP_READ_PAGE) pass2_full_reads++;
-        if (in_pass2 && fc_cmd[chan].op == FOP_READ_TRAILER) pass2_trailer_reads++;
-      end
-    end
-  end
-end
-`endif
-
-// Start of pass 2 at the ports, the first trailer read commanded after a
-// full read. Pass 1 commands trailer reads only, and the seal check full
-// reads only.
-always @(posedge clk) begin
-  if (rst_n) begin
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      if (fc_cmd_valid[chan] && fc_cmd_ready[chan]) begin
-        if (fc_cmd[chan].op == FOP_READ_PAGE) resume_full_seen = 1;
-        if (fc_cmd[chan].op == FOP_READ_TRAILER && resume_full_seen && pass2_first_trailer == 0)
-          pass2_first_trailer = cycle;
-      end
-    end
-  end
-end
-
-// Pass 2 bound. Each read of pass 2 is charged as if it ran alone: a trailer
-// read from the walk's step through its verdict, with a page codeword ahead
-// of it at the decoder input and a long codeword ahead of it in the decoder,
-// and a page read from its pick through its status. The channel model adds
-// two cycles to its read time, one to start the read and one for its status.
-// A pass 2 that ends in a fall-back is counted to the command of the older
-// generation's first seal copy, which adds that copy's command latency.
-localparam int PASS2_COMMAND = 3;
-localparam int PASS2_STATUS = CHANNELS + 3;
-localparam int PASS2_WALK_STEP = 4;
-localparam int PASS2_VERDICT = 485;
-localparam int PASS2_SLOT_WAIT = 128;
-localparam int PASS2_END = 10;
+// The channel model takes a cycle to start a read's beats after its read
+// time and one to offer the status after the last beat
 localparam int FLASH_READ_EXTRA = 2;
 
-function automatic longint unsigned pass2_bound(int trailers, int pages, int read_time,
-                                                bit to_seal_copy = 0);
-  longint unsigned trailer;
-  longint unsigned page;
-  trailer = PASS2_WALK_STEP + PASS2_COMMAND + read_time + 2 * CODEWORD_BEATS +
-      2 * TRAILER_BEATS + PASS2_VERDICT + PASS2_SLOT_WAIT;
-  page = PASS2_COMMAND + read_time + 2 * PAGE_BEATS + PASS2_STATUS;
-  return longint'(trailers) * trailer + longint'(pages) * page + PASS2_VERDICT + PASS2_END +
-      (to_seal_copy ? PASS2_COMMAND : 0);
+// Cycles a read's first beat may wait at its channel head while fewer than
+// DECODERS other reads of its kind have beats in flight: two to bind, a
+// page codeword in progress and the readout that frees its chunk buffer
+localparam int HEAD_WAIT_LIMIT = 394;
+
+// Read time from which every die with a walked entry must have a read
+// between command and status in some cycle of pass 1
+localparam int OVERLAP_READ_TIME = 8 * CHANNELS + 16;
+
+// Beats of one read further apart than this are a pause
+localparam int PORT_GAP = 8;
+
+// Flash reads at the ports
+
+typedef struct {
+  bit [26:0]       addr;
+  bit              full;
+  longint unsigned command;
+  longint unsigned first_valid;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
+  int              beats;
+  longint unsigned status_valid;
+  longint unsigned status;
+} port_read_t;
+
+typedef struct {
+  longint unsigned from;
+  longint unsigned to;
+} beat_gap_t;
+
+port_read_t port_reads[$];
+beat_gap_t port_gaps[int][$];
+int port_beat_wait[MAX_CHANNELS][$];
+int port_status_wait[int][$];
+bit port_watch_on;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
+    port_status_wait.delete();
+  end else if (port_watch_on) begin
+    for (int chan = 0; chan < CHANNELS; chan++) begin
+      int index;
+      int key;
+
+      // read beats, in command order on the channel
+      if (fr_tvalid[chan] && port_beat_wait[chan].size() != 0) begin
+        index = port_beat_wait[chan][0];
+        if (port_reads[index].first_valid == 0) port_reads[index].first_valid = cycle;
+        if (fr_tready[chan]) begin
+          if (port_reads[index].beats == 0) port_reads[index].first_beat = cycle;
+          else if (cycle - port_reads[index].last_beat > PORT_GAP)
+            port_gaps[index].push_back('{port_reads[index].last_beat, cycle});
+          port_reads[index].last_beat = cycle;
+          port_reads[index].beats++;
+          if (fr_tlast[chan]) void'(port_beat_wait[chan].pop_front());
+        end
+      end
+
+      // statuses, by tag
+      key = chan * 256 + int'(fc_sts[chan].tag);
+      if (fc_sts_valid[chan] && port_status_wait.exists(key) &&
+          port_status_wait[key].size() != 0) begin
+        index = port_status_wait[key][0];
+        if (port_reads[index].status_valid == 0) port_reads[index].status_valid = cycle;
+        if (fc_sts_ready[chan]) begin
+          port_reads[index].status = cycle;
+          void'(port_status_wait[key].pop_front());
+        end
+      end
+
+      // read commands
+      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
+        index = port_reads.size();
+        port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
+                                          fc_cmd[chan].page),
+                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0, 0, 0, 0});
+        port_beat_wait[chan].push_back(index);
+        port_status_wait[chan*256+int'(fc_cmd[chan].tag)].push_back(index);
+      end
+    end
+  end
+end
+
+function automatic void start_port_reads();
+  port_reads.delete();
+  port_gaps.delete();
+  for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
+  port_status_wait.delete();
+  port_watch_on = 1;
 endfunction
 
-// Cycle of the last RESUME_DONE pulse in the event log, 0 when there is none
-task automatic resume_done_cycle(output longint unsigned done_at);
+function automatic longint unsigned first_beat(int read);
+  return port_reads[read].first_beat;
+endfunction
+
+function automatic longint unsigned last_beat(int read);
+  return port_reads[read].last_beat;
+endfunction
+
+// Die of an address as channel * MAX_DIES + die
+function automatic int die_key(bit [26:0] addr);
+  return int'(addr[26:21]);
+endfunction
+
+function automatic string die_text(int key);
+  return $sformatf("c%0d d%0d", key / MAX_DIES, key % MAX_DIES);
+endfunction
+
+function automatic int chan_read_time(int chan);
+  return flash_chan_read_time.exists(chan) ? flash_chan_read_time[chan] : flash_read_time;
+endfunction
+
+// The walk as the flash contents give it
+
+typedef struct {
+  bit [26:0]      addr;
+  int             entry;
+  trailer_class_e verdict;
+  bit [31:0]      generation;
+  int             seq;
+  bit [7:0]       ptype;
+} scan_step_t;
+
+typedef struct {
+  bit [26:0] addr;
+  bit        full;
+} die_read_t;
+
+// Trailer reads of each die in one pass, in the die's order
+scan_step_t scan_steps[int][$];
+bit scan_have_gen;
+bit [31:0] scan_newest;
+
+function automatic void predict_scan_walk(scan_block_t list[$]);
+  resume_cfg_t settings;
+  settings = resume_config();
+  scan_steps.delete();
+  scan_have_gen = 0;
+  scan_newest = 0;
+  foreach (list[index]) begin
+    if (list[index].chan >= CHANNELS || list[index].die >= MAX_DIES) continue;
+    for (int page = 0; page < pages_per_block; page++) begin
+      beat_t beats[];
+      beat_t words[];
+      scan_step_t step;
+      step = '{flash_addr(list[index].chan, list[index].die, list[index].block, page), index,
+               TR_ERASED, 0, 0, 0};
+      store.read(step.addr, beats);
+      step.verdict = psb_model::trailer_check(beats, settings, words);
+      if (step.verdict == TR_ACCEPTED) begin
+        step.generation = words[0][63:32];
+        step.seq = int'(words[1][11:0]);
+        step.ptype = words[1][23:16];
+        if (!scan_have_gen || step.generation > scan_newest) scan_newest = step.generation;
+        scan_have_gen = 1;
+      end
+      scan_steps[die_key(step.addr)].push_back(step);
+      if (step.verdict == TR_ERASED) break;
+    end
+  end
+endfunction
+
+// Seal copies of a generation: the four lowest scan positions of different
+// pages, a page listed twice taking its lower position
+function automatic void scan_seal_copies(bit [31:0] generation, ref bit [26:0] copies[$]);
+  int lowest[bit [26:0]];
+  int positions[$];
+  copies.delete();
+  foreach (scan_steps[key]) begin
+    foreach (scan_steps[key][step]) begin
+      int position;
+      bit [26:0] addr;
+      if (scan_steps[key][step].verdict != TR_ACCEPTED ||
+          scan_steps[key][step].ptype != PT_SEAL ||
+          scan_steps[key][step].generation != generation)
+        continue;
+      addr = scan_steps[key][step].addr;
+      position = scan_steps[key][step].entry * 512 + int'(addr[8:0]);
+      if (!lowest.exists(addr) || position < lowest[addr]) lowest[addr] = position;
+    end
+  end
+  foreach (lowest[addr]) begin
+    int slot;
+    slot = 0;
+    while (slot < positions.size() && positions[slot] < lowest[addr]) slot++;
+    positions.insert(slot, lowest[addr]);
+    copies.insert(slot, addr);
+  end
+  while (copies.size() > 4) void'(copies.pop_back());
+endfunction
+
+function automatic bit is_seal_copy(bit [26:0] addr);
+  beat_t beats[];
+  beat_t words[];
+  store.read(addr, beats);
+  if (psb_model::trailer_check(beats, resume_config(), words) != TR_ACCEPTED) return 0;
+  return words[1][23:16] == PT_SEAL;
+endfunction
+
+function automatic bit [31:0] seal_generation(bit [26:0] addr);
+  beat_t beats[];
+  beat_t words[];
+  store.read(addr, beats);
+  if (psb_model::trailer_check(beats, resume_config(), words) != TR_ACCEPTED) return 0;
+  return words[0][63:32];
+endfunction
+
+// Reads of each die in a pass 2 that runs on the seal copy given: every
+// trailer of the walk, and the full read of each wanted copy right after
+// its trailer. Returns 0 when the seal does not give its terms.
+function automatic bit pass2_reads(bit [26:0] seal, ref die_read_t reads[int][$]);
+  beat_t beats[];
+  beat_t word;
+  int bad_chunks;
+  int n;
+  int link_first[$];
+  bit [31:0] link_generation[$];
+  bit [31:0] owner[$];
+  bit unplaced[$];
+
+  reads.delete();
+  store.read(seal, beats);
+  void'(psb_model::page_decode(beats, bad_chunks));
+  n = int'(beats[1][31:0]);
+  if (!psb_model::links_good(beats, beats[2112][63:32], link_first, link_generation)) return 0;
+  for (int seq = 0; seq < n; seq++) begin
+    bit [31:0] generation;
+    generation = link_generation[0];
+    foreach (link_first[link]) if (link_first[link] <= seq) generation = link_generation[link];
+    owner.push_back(generation);
+    word = psb_model::seal_word(beats, SEAL_UNPLACED_FIRST + seq / 64);
+    unplaced.push_back(word[seq%64]);
+  end
+
+  foreach (scan_steps[key]) begin
+    foreach (scan_steps[key][step]) begin
+      scan_step_t read;
+      read = scan_steps[key][step];
+      reads[key].push_back('{read.addr, 0});
+      if (read.verdict == TR_ACCEPTED && read.ptype != PT_SEAL && read.seq < n &&
+          read.generation == owner[read.seq] && !unplaced[read.seq])
+        reads[key].push_back('{read.addr, 1});
+    end
+  end
+  return 1;
+endfunction
+
+// Phases of a resume at the ports. Pass 1 commands trailer reads only and
+// a seal check full reads of seal copies only. A pass 2 starts with the
+// first trailer read after a seal check and ends at the next seal check
+// or at RESUME_DONE. Each phase is a run of port_reads.
+
+typedef enum int {
+  PH_PASS1,
+  PH_SEAL,
+  PH_PASS2
+} phase_e;
+
+typedef struct {
+  phase_e          kind;
+  int              first;
+  int              last;
+  longint unsigned start;
+  longint unsigned ends;
+} resume_phase_t;
+
+resume_phase_t resume_phases[$];
+
+// Reads and bound of each pass, for the tests that print them
+typedef struct {
+  phase_e          kind;
+  longint unsigned start;
+  longint unsigned ends;
+  int              trailers;
+  int              pages;
+  int              read_time;
+  longint unsigned bound;
+} pass_figures_t;
+
+pass_figures_t pass_figures[$];
+
+function automatic string phase_text(phase_e kind);
+  case (kind)
+    PH_PASS1: return "pass 1";
+    PH_SEAL: return "seal check";
+    default: return "pass 2";
+  endcase
+endfunction
+
+function automatic void split_phases(string label, longint unsigned done_at);
+  resume_phases.delete();
+  foreach (port_reads[index]) begin
+    phase_e kind;
+    if (!port_reads[index].full) begin
+      kind = (resume_phases.size() != 0 && resume_phases[$].kind == PH_SEAL) ? PH_PASS2 :
+          (resume_phases.size() == 0 ? PH_PASS1 : resume_phases[$].kind);
+    end else if (is_seal_copy(port_reads[index].addr)) begin
+      kind = PH_SEAL;
+    end else begin
+      kind = PH_PASS2;
+      if (resume_phases.size() == 0 || resume_phases[$].kind != PH_PASS2)
+        tb_error($sformatf(
+                 "%s: full read of %s in cycle %0d outside pass 2",
+                 label,
+                 addr_text(
+                     port_reads[index].addr
+                 ),
+                 port_reads[index].command
+                 ));
+    end
+    if (resume_phases.size() == 0 || resume_phases[$].kind != kind ||
+        kind == PH_SEAL && seal_generation(port_reads[index].addr) !=
+        seal_generation(port_reads[resume_phases[$].last].addr)) begin
+      if (resume_phases.size() != 0) resume_phases[$].ends = port_reads[index].command;
+      resume_phases.push_back('{kind, index, index, port_reads[index].command, done_at});
+    end else begin
+      resume_phases[$].last = index;
+    end
+  end
+endfunction
+
+// Reads of each die in a phase, in command order
+function automatic void phase_die_reads(resume_phase_t phase, ref die_read_t reads[int][$]);
+  reads.delete();
+  for (int index = phase.first; index <= phase.last; index++)
+    reads[die_key(port_reads[index].addr)].push_back('{port_reads[index].addr,
+                                                        port_reads[index].full});
+endfunction
+
+function automatic void compare_die_reads(string label, ref die_read_t seen[int][$],
+                                          ref die_read_t expected[int][$]);
+  foreach (expected[key]) begin
+    int length;
+    length = seen.exists(key) ? seen[key].size() : 0;
+    for (int index = 0; index < expected[key].size() || index < length; index++) begin
+      string wanted;
+      string found;
+      if (index < expected[key].size() && index < length &&
+          seen[key][index].addr == expected[key][index].addr &&
+          seen[key][index].full == expected[key][index].full)
+        continue;
+      wanted = "nothing";
+      found = "nothing";
+      if (index < expected[key].size())
+        wanted = $sformatf("%s read of %s", expected[key][index].full ? "full" : "trailer",
+                           addr_text(expected[key][index].addr));
+      if (index < length)
+        found = $sformatf("%s read of %s", seen[key][index].full ? "full" : "trailer",
+                          addr_text(seen[key][index].addr));
+      tb_error($sformatf("%s: read %0d of %s is a %s, the walk gives %s", label, index,
+                         die_text(key), found, wanted));
+      break;
+    end
+  end
+  foreach (seen[key])
+    if (!expected.exists(key))
+      tb_error($sformatf("%s: %0d reads on %s, which the walk does not visit", label,
+                         seen[key].size(), die_text(key)));
+endfunction
+
+// Most dies with a read between command and status in one cycle of a
+// phase. A die has its last read commanded open or none.
+function automatic int phase_overlap(resume_phase_t phase);
+  int most;
+  int last_of[int];
+  most = 0;
+  for (int index = phase.first; index <= phase.last; index++) begin
+    int open;
+    longint unsigned at;
+    at = port_reads[index].command;
+    last_of[die_key(port_reads[index].addr)] = index;
+    open = 0;
+    foreach (last_of[key])
+    if (port_reads[last_of[key]].status == 0 || port_reads[last_of[key]].status > at) open++;
+    if (open > most) most = open;
+  end
+  return most;
+endfunction
+
+// Bound of a pass from the reads of each die, keyed by die
+function automatic longint unsigned pass_bound(int trailers[int], int pages[int], int read_time);
+  longint unsigned trailer_cost;
+  longint unsigned page_cost;
+  longint unsigned chain_most;
+  longint unsigned queue_most;
+  longint unsigned decoder_work;
+  longint unsigned queue[int];
+  trailer_cost = PASS_NEXT + PASS_REQUEST + read_time + PASS_CODEWORD + PASS_TRAILER +
+      PASS_VERDICT + PASS_READOUT + PASS_STATUS;
+  page_cost = PASS_NEXT + PASS_REQUEST + read_time + PASS_PAGE + PASS_VERDICT + PASS_STATUS;
+  chain_most = 0;
+  decoder_work = 0;
+  foreach (trailers[key]) begin
+    longint unsigned chain;
+    longint unsigned work;
+    int pages_of;
+    pages_of = pages.exists(key) ? pages[key] : 0;
+    chain = longint'(trailers[key]) * trailer_cost + longint'(pages_of) * page_cost;
+    work = longint'(pages_of) * PASS_PAGE + longint'(trailers[key]) * PASS_TRAILER;
+    if (chain > chain_most) chain_most = chain;
+    decoder_work += work;
+    queue[key/MAX_DIES] = (queue.exists(key / MAX_DIES) ? queue[key/MAX_DIES] : 0) + work;
+  end
+  queue_most = 0;
+  foreach (queue[chan]) if (queue[chan] > queue_most) queue_most = queue[chan];
+  return (decoder_work + RESUME_DECODERS - 1) / RESUME_DECODERS + queue_most + chain_most +
+      PASS_VERDICT + PASS_END;
+endfunction
+
+// The bound holds for channels that take every command at once, offer each
+// status as soon as the read time allows and never pause their beats
+function automatic bit bound_applies();
+  return flash_cmd_idle_pct == 0 && flash_fr_idle_pct == 0 && flash_sts_idle_pct == 0 &&
+      flash_read_status_hold == 0;
+endfunction
+
+// Longest run of cycles in which a read's first beat waits at its channel
+// head while fewer than DECODERS other reads of its kind are between their
+// first beat taken and their last beat taken
+function automatic int head_wait(int read);
+  int run;
+  int longest;
+  int others[$];
+  longint unsigned from;
+  longint unsigned to;
+  from = port_reads[read].first_valid;
+  to = port_reads[read].first_beat;
+  if (from == 0 || to <= from + HEAD_WAIT_LIMIT) return 0;
+  foreach (port_reads[other]) begin
+    if (port_reads[other].command > to) break;
+    if (other == read || port_reads[other].full != port_reads[read].full ||
+        port_reads[other].first_beat == 0 || port_reads[other].first_beat > to ||
+        port_reads[other].last_beat < from)
+      continue;
+    others.push_back(other);
+  end
+  run = 0;
+  longest = 0;
+  for (longint unsigned at = from; at < to; at++) begin
+    int flowing;
+    flowing = 0;
+    foreach (others[k])
+    if (at >= port_reads[others[k]].first_beat && at <= port_reads[others[k]].last_beat)
+      flowing++;
+    run = (flowing < RESUME_DECODERS) ? run + 1 : 0;
+    if (run > longest) longest = run;
+  end
+  return longest;
+endfunction
+
+// Reads with beats shown between two cycles, for the log
+function automatic void show_reads_between(longint unsigned from, longint unsigned to);
+  foreach (port_reads[index]) begin
+    if (port_reads[index].command > to) break;
+    if (port_reads[index].first_valid == 0 || port_reads[index].first_valid > to ||
+        port_reads[index].last_beat < from)
+      continue;
+    $display("- %s read of %s: command %0d, first beat shown %0d, beats %0d to %0d (%0d), status %0d",
+             port_reads[index].full ? "full" : "trailer", addr_text(port_reads[index].addr),
+             port_reads[index].command, port_reads[index].first_valid,
+             port_reads[index].first_beat, port_reads[index].last_beat, port_reads[index].beats,
+             port_reads[index].status);
+  end
+endfunction
+
+// Checks at the ports of one RESUME that ended with a result. The reads
+// must follow the walk die by die, one per die between command and status,
+// with the seal copies alone and every wanted copy read in full right after
+// its trailer. Reads of different dies must overlap, a first beat must not
+// wait at its channel head while a decoder of its kind is free, each pass
+// must end within its bound where the channels allow it, and RESUME_DONE
+// must come after the last status.
+function automatic void check_resume_ports(scan_block_t list[$], model_resume expected,
+                                           longint unsigned done_at, string label);
+  die_read_t seen[int][$];
+  die_read_t wanted[int][$];
+  longint unsigned busy_until[int];
+  longint unsigned last_status;
+  bit [26:0] copies[$];
+  bit [26:0] seal;
+  int seal_phases;
+  int seal_count;
+  int candidate;
+  int waits;
+  int most_wait;
+  int slowest_first;
+
+  predict_scan_walk(list);
+  slowest_first = chan_read_time(0) + FLASH_READ_EXTRA;
+  for (int chan = 1; chan < CHANNELS; chan++)
+    if (chan_read_time(chan) + FLASH_READ_EXTRA < slowest_first)
+      slowest_first = chan_read_time(chan) + FLASH_READ_EXTRA;
+  if (done_at == 0) tb_error($sformatf("%s: no RESUME_DONE in the event log", label));
+  split_phases(label, done_at);
+
+  // one read per die between command and status, every status before the end
+  last_status = 0;
+  foreach (port_reads[index]) begin
+    int key;
+    key = die_key(port_reads[index].addr);
+    if (port_reads[index].status == 0 || port_reads[index].beats == 0) begin
+      tb_error($sformatf("%s: read of %s commanded in cycle %0d has %0d beats and status %0d",
+                         label, addr_text(port_reads[index].addr), port_reads[index].command,
+                         port_reads[index].beats, port_reads[index].status));
+      continue;
+    end
+    if (busy_until.exists(key) && port_reads[index].command <= busy_until[key])
+      tb_error($sformatf(
+               "%s: read of %s commanded in cycle %0d, the read before on its die took its status in %0d",
+               label,
+               addr_text(
+                   port_reads[index].addr
+               ),
+               port_reads[index].command,
+               busy_until[key]
+               ));
+    busy_until[key] = port_reads[index].status;
+    if (port_reads[index].status > last_status) last_status = port_reads[index].status;
+    if (done_at != 0 && port_reads[index].command > done_at)
+      tb_error($sformatf("%s: read of %s commanded in cycle %0d, after RESUME_DONE in %0d", label,
+                         addr_text(port_reads[index].addr), port_reads[index].command, done_at));
+  end
+  if (done_at != 0 && done_at <= last_status)
+    tb_error($sformatf("%s: RESUME_DONE in cycle %0d, the last status taken in %0d", label,
+                       done_at, last_status));
+
+  // the phases in turn
+  seal_phases = 0;
+  seal_count = 0;
+  seal = 0;
+  candidate = -1;
+  pass_figures.delete();
+  foreach (resume_phases[number]) begin
+    resume_phase_t phase;
+    string name;
+    phase = resume_phases[number];
+    name  = $sformatf("%s, %s from cycle %0d", label, phase_text(phase.kind), phase.start);
+
+    if (phase.kind == PH_SEAL) begin
+      bit [31:0] generation;
+      seal_phases++;
+      generation = scan_newest - seal_phases + 1;
+      scan_seal_copies(generation, copies);
+      if (seal_phases == 1 && copies.size() == 0) begin
+        generation = scan_newest - 1;
+        scan_seal_copies(generation, copies);
+        seal_phases++;
+      end
+      candidate = (generation == scan_newest) ? 0 : 1;
+      seal_count = phase.last - phase.first + 1;
+      if (seal_phases > 2 || seal_count > copies.size())
+        tb_error($sformatf("%s: %0d seal copies read, generation %0d has %0d", name, seal_count,
+                           generation, copies.size()));
+      for (int index = phase.first; index <= phase.last; index++) begin
+        if (index - phase.first < copies.size() &&
+            port_reads[index].addr != copies[index-phase.first])
+          tb_error($sformatf("%s: seal copy %0d read at %s, the walk gives %s", name,
+                             index - phase.first, addr_text(port_reads[index].addr),
+                             addr_text(copies[index-phase.first])));
+        foreach (port_reads[other]) begin
+          if (other == index) continue;
+          if (port_reads[other].command <= port_reads[index].last_beat &&
+              port_reads[other].last_beat >= port_reads[index].command)
+            tb_error($sformatf(
+                     "%s: read of %s in cycles %0d to %0d beside seal copy %s in %0d to %0d",
+                     name,
+                     addr_text(
+                         port_reads[other].addr
+                     ),
+                     port_reads[other].command,
+                     port_reads[other].last_beat,
+                     addr_text(
+                         port_reads[index].addr
+                     ),
+                     port_reads[index].command,
+                     port_reads[index].last_beat
+                     ));
+        end
+      end
+      seal = port_reads[phase.last].addr;
+      continue;
+    end
+
+    // walk order of each die
+    phase_die_reads(phase, seen);
+    if (phase.kind == PH_PASS1) begin
+      wanted.delete();
+      foreach (scan_steps[key])
+      foreach (scan_steps[key][step]) wanted[key].push_back('{scan_steps[key][step].addr, 0});
+    end else if (seal == 0 || !pass2_reads(seal, wanted)) begin
+      tb_error($sformatf("%s: no passing seal copy ahead of it", name));
+      continue;
+    end
+    compare_die_reads(name, seen, wanted);
+
+    // overlap and bound
+    begin
+      int trailers[int];
+      int pages[int];
+      int read_time;
+      int total_trailers;
+      int total_pages;
+      int overlap;
+      longint unsigned bound;
+      read_time = 0;
+      total_trailers = 0;
+      total_pages = 0;
+      for (int index = phase.first; index <= phase.last; index++) begin
+        int key;
+        key = die_key(port_reads[index].addr);
+        if (!trailers.exists(key)) trailers[key] = 0;
+        if (!pages.exists(key)) pages[key] = 0;
+        if (port_reads[index].full) begin
+          pages[key]++;
+          total_pages++;
+        end else begin
+          trailers[key]++;
+          total_trailers++;
+        end
+        if (chan_read_time(key / MAX_DIES) + FLASH_READ_EXTRA > read_time)
+          read_time = chan_read_time(key / MAX_DIES) + FLASH_READ_EXTRA;
+      end
+      overlap = phase_overlap(phase);
+      if (trailers.num() >= 2 && overlap < 2)
+        tb_error($sformatf("%s: the reads of its %0d dies never overlap", name, trailers.num()));
+      if (phase.kind == PH_PASS1 && slowest_first >= OVERLAP_READ_TIME &&
+          overlap < scan_steps.num())
+        tb_error($sformatf("%s: at most %0d of the %0d walked dies had a read out at once", name,
+                           overlap, scan_steps.num()));
+      bound = pass_bound(trailers, pages, read_time);
+      pass_figures.push_back('{phase.kind, phase.start, phase.ends, total_trailers, total_pages,
+                               read_time, bound});
+      $display(
+          "[%0d] %s: %0d trailer and %0d full reads on %0d dies, at most %0d dies at once, %0d cycles to %0d, bound %0d at R = %0d",
+          cycle, name, total_trailers, total_pages, trailers.num(), overlap,
+          phase.ends - phase.start, phase.ends, bound, read_time);
+      if (!bound_applies()) $display("[%0d] %s: bound not checked, the channels pause", cycle, name);
+      if (bound_applies() && phase.ends - phase.start > bound)
+        tb_error($sformatf("%s: took %0d cycles, above its bound of %0d", name,
+                           phase.ends - phase.start, bound));
+    end
+  end
+
+  // the reads of each phase against the walks of the model
+  if (expected.walks.size() != resume_phases.size())
+    tb_error($sformatf("%s: %0d phases at the ports, the model walks %0d", label,
+                       resume_phases.size(), expected.walks.size()));
+  foreach (resume_phases[number]) begin
+    die_read_t modelled[int][$];
+    phase_e kind;
+    if (number >= expected.walks.size()) break;
+    kind = (expected.walks[number].kind == WALK_PASS1) ? PH_PASS1 :
+        (expected.walks[number].kind == WALK_SEAL ? PH_SEAL : PH_PASS2);
+    if (kind != resume_phases[number].kind) begin
+      tb_error($sformatf("%s: phase %0d is a %s at the ports, a %s in the model", label, number,
+                         phase_text(resume_phases[number].kind), phase_text(kind)));
+      break;
+    end
+    foreach (expected.walks[number].reads[key])
+    foreach (expected.walks[number].reads[key][index])
+    modelled[key].push_back('{expected.walks[number].reads[key][index].addr,
+                              expected.walks[number].reads[key][index].full});
+    phase_die_reads(resume_phases[number], seen);
+    compare_die_reads($sformatf("%s, %s from cycle %0d against the model", label, phase_text(kind),
+                                resume_phases[number].start), seen, modelled);
+  end
+
+  // the outcome the phases give against the model
+  if (expected.result == 1) begin
+    if (resume_phases.size() == 0 || resume_phases[$].kind != PH_PASS2)
+      tb_error($sformatf("%s: the resume does not end in a pass 2", label));
+    else if (seal != expected.addr[expected.pages-1] || seal_count != expected.seal_copies ||
+             candidate != int'(expected.fell_back))
+      tb_error($sformatf(
+               "%s: pass 2 ran on seal copy %s, copy %0d of its candidate %0d, the model uses %s, copy %0d of candidate %0d",
+               label,
+               addr_text(
+                   seal
+               ),
+               seal_count,
+               candidate,
+               addr_text(
+                   expected.addr[expected.pages-1]
+               ),
+               expected.seal_copies,
+               expected.fell_back
+               ));
+  end
+
+  // first beats at the channel heads
+  waits = 0;
+  most_wait = 0;
+  foreach (port_reads[index]) begin
+    int held;
+    held = head_wait(index);
+    if (port_reads[index].first_beat - port_reads[index].first_valid > most_wait)
+      most_wait = int'(port_reads[index].first_beat - port_reads[index].first_valid);
+    if (held <= HEAD_WAIT_LIMIT) continue;
+    waits++;
+    if (waits <= 5) show_reads_between(port_reads[index].first_valid, port_reads[index].first_beat);
+    if (waits <= 5)
+      tb_error($sformatf(
+               "%s: %s read of %s shown at its channel head in cycle %0d, first beat taken in %0d, %0d cycles in a row with a decoder of its kind free",
+               label,
+               port_reads[index].full ? "full" : "trailer",
+               addr_text(
+                   port_reads[index].addr
+               ),
+               port_reads[index].first_valid,
+               port_reads[index].first_beat,
+               held
+               ));
+  end
+  $display("[%0d] %s: %0d reads, longest wait of a first beat at its channel head %0d cycles (limit %0d with a decoder free)",
+           cycle, label, port_reads.size(), most_wait, HEAD_WAIT_LIMIT);
+  if (waits > 5) tb_error($sformatf("%s: %0d reads waited at their channel head", label, waits));
+endfunction
+
+// Checks at the ports of a stopped RESUME: at most one read command taken
+// after the fault pulse, every read with its last beat and status by the
+// end of the stop, and nothing commanded after it until now
+function automatic void check_stop_ports(longint unsigned fault_at, longint unsigned stopped_at,
+                                         string label);
+  int late;
+  if (stopped_at == 0) tb_error($sformatf("%s: no RESUME_STOPPED in the event log", label));
+  late = 0;
+  foreach (port_reads[index]) begin
+    if (port_reads[index].command > fault_at) late++;
+    if (port_reads[index].command > stopped_at)
+      tb_error($sformatf("%s: read of %s commanded in cycle %0d, after the stop ended in %0d",
+                         label, addr_text(port_reads[index].addr), port_reads[index].command,
+                         stopped_at));
+    else if (port_reads[index].status == 0 || port_reads[index].status > stopped_at ||
+             port_reads[index].beats == 0 || port_reads[index].last_beat > stopped_at)
+      tb_error($sformatf(
+               "%s: read of %s commanded in cycle %0d: last beat %0d, status %0d, the stop ended in %0d",
+               label,
+               addr_text(
+                   port_reads[index].addr
+               ),
+               port_reads[index].command,
+               port_reads[index].last_beat,
+               port_reads[index].status,
+               stopped_at
+               ));
+  end
+  $display("[%0d] %s: %0d reads, %0d commanded after the fault pulse in cycle %0d, stop ended in %0d",
+           cycle, label, port_reads.size(), late, fault_at, stopped_at);
+  if (late > 1)
+    tb_error($sformatf("%s: %0d read commands taken after the fault pulse", label, late));
+endfunction
+
+// Trailer reads of one walk over the scan list last checked
+function automatic int scan_trailers();
+  int reads;
+  reads = 0;
+  foreach (scan_steps[key]) reads += scan_steps[key].size();
+  return reads;
+endfunction
+
+// Full reads of the last pass 2 of the copies of one page
+function automatic int last_pass2_full_reads(bit [31:0] generation, int seq);
+  int found;
+  found = 0;
+  if (resume_phases.size() == 0 || resume_phases[$].kind != PH_PASS2) return 0;
+  for (int index = resume_phases[$].first; index <= resume_phases[$].last; index++) begin
+    beat_t beats[];
+    beat_t words[];
+    if (!port_reads[index].full) continue;
+    store.read(port_reads[index].addr, beats);
+    if (psb_model::trailer_check(beats, resume_config(), words) == TR_ACCEPTED &&
+        words[0][63:32] == generation && int'(words[1][11:0]) == seq)
+      found++;
+  end
+  return found;
+endfunction
+
+// Cycle of the last pulse of an event in the log, 0 when there is none. The
+// log must be emptied before the RESUME.
+task automatic event_cycle(int code, output longint unsigned at);
   log_record_t seen[$];
   drain_log(seen);
-  done_at = 0;
-  foreach (seen[index])
-    if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+  at = 0;
+  foreach (seen[index]) if (seen[index].code == code) at = reset_end_cycle + seen[index].stamp;
+endtask
+
+task automatic resume_done_cycle(output longint unsigned done_at);
+  event_cycle(EV_RESUME_DONE, done_at);
 endtask
 
 function automatic resume_cfg_t resume_config();
@@ -243,16 +897,25 @@ task automatic check_resume(model_resume expected);
   end
 endtask
 
+// RESUME with the reads recorded at the ports, then the result against the
+// model and the reads against the walk
 task automatic resume_and_check(scan_block_t list[$], int expected_result = -1);
   model_resume expected;
+  log_record_t seen[$];
+  longint unsigned done_at;
   expected = psb_model::predict_resume(store, list, resume_config());
   if (expected_result >= 0 && expected.result != expected_result)
     tb_error(
         $sformatf(
         "the model gives result %0d where the test set up %0d", expected.result, expected_result));
+  drain_log(seen);
+  start_port_reads();
   start_resume();
   wait_resume_end(3000000);
+  port_watch_on = 0;
+  resume_done_cycle(done_at);
   check_resume(expected);
+  check_resume_ports(list, expected, done_at, "resume");
 endtask
 
 // A dump written straight into the store, page by page through the blocks
@@ -325,6 +988,9 @@ task automatic preload_previous(bit [31:0] generation, ref scan_block_t list[$],
 endtask
 
 // Tests
+
+// Every resume_and_check also holds the reads at the ports to the walk, the
+// seal check and the head rule (check_resume_ports)
 
 task automatic test_resume_basic();
   model_dump dump;
@@ -450,7 +1116,9 @@ task automatic test_resume_no_dump();
   resume_and_check(scan, 2);
 endtask
 
-// Leftover copies of a failed seal program and a failed data program
+// Leftover copies of a failed seal program and a failed data program. Both
+// copies of data page 2 are wanted, so pass 2 reads both in full whichever
+// passes first.
 task automatic test_resume_failed_copy();
   model_dump dump;
   int count;
@@ -464,37 +1132,53 @@ task automatic test_resume_failed_copy();
   pool_scan(scan);
   restart_for_resume(scan);
   resume_and_check(scan, 1);
+  count = last_pass2_full_reads(5, 2);
+  if (count != 2)
+    tb_error($sformatf("pass 2 read %0d copies of data page 2 in full, 2 are on flash", count));
 endtask
 
-// A fault stops the scan in pass 1 and in pass 2, and a later RESUME starts over
+// A fault stops the scan in pass 1 and in pass 2, and a later RESUME starts
+// over and matches the model. At most one read command follows the fault
+// pulse, every read has its last beat and status before the stop ends, and
+// nothing is commanded after it. RESUME_NEWEST keeps the value of the RESUME
+// before when pass 1 was cut, zero after the reset, and takes the newest
+// generation once pass 1 has ended.
 task automatic test_resume_stop();
   model_dump dump;
-  bit [31:0] value;
+  model_resume expected;
+  log_record_t seen[$];
+  bit [31:0] newest;
   int count;
   default_config();
   dump_for_resume(dump);
   scan.delete();
   pool_scan(scan);
   restart_for_resume(scan);
+  expected = psb_model::predict_resume(store, scan, resume_config());
   for (int pass = 1; pass <= 2; pass++) begin
-    int reads;
+    longint unsigned stopped_at;
+    string label;
+    label = $sformatf("stop in pass %0d", pass);
+    newest = (pass == 1) ? 0 : expected.newest;
     reads_issued = 0;
     full_reads_issued = 0;
+    drain_log(seen);
+    start_port_reads();
     start_resume();
     if (pass == 1) while (reads_issued < 12) @(posedge clk);
     else while (full_reads_issued < 2) @(posedge clk);
     u_pmic.power_fail(2'b01);
     while (!fault_seen) @(posedge clk);
-    reads = reads_issued;
     wait_resume_end(200000);
-    if (reads_issued - reads > CHANNELS)
-      tb_error($sformatf("%0d reads issued after the fault stopped the scan", reads_issued - reads
-               ));
+    event_cycle(EV_RESUME_STOPPED, stopped_at);
     read_event_count(EV_RESUME_STOPPED, count);
     if (count != pass) tb_error($sformatf("RESUME_STOPPED count %0d after stop %0d", count, pass));
-    u_apb.expect_read(REG_RESUME_PAGES, 0);
+    u_apb.expect_read(REG_RESUME_STATUS, 32'h3, 32'h3);
+    u_apb.expect_read(REG_RESUME_NEWEST, newest);
     u_pmic.power_up();
     wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+    port_watch_on = 0;
+    check_stop_ports(fault_cycle, stopped_at, label);
     fault_seen = 0;
     resume_and_check(scan, 1);
   end
@@ -527,93 +1211,22 @@ task automatic test_resume_unplaced();
   resume_and_check(scan, 1);
 endtask
 
-// Flash reads at the ports with the cycles of their beats
-
-typedef struct {
-  bit [26:0]       addr;
-  bit              full;
-  longint unsigned command;
-  longint unsigned first_valid;
-  longint unsigned status_valid;
-  longint unsigned status;
-} port_read_t;
-
-port_read_t port_reads[$];
-longint unsigned port_beats[int][$];
-int port_beat_wait[MAX_CHANNELS][$];
-int port_status_wait[int];
-bit port_watch_on;
-
-always @(posedge clk) begin
-  if (!rst_n) begin
-    for (int chan = 0; chan < MAX_CHANNELS; chan++) port_beat_wait[chan].delete();
-    port_status_wait.delete();
-  end else if (port_watch_on) begin
-    for (int chan = 0; chan < CHANNELS; chan++) begin
-      int index;
-      int key;
-      if (fr_tvalid[chan] && port_beat_wait[chan].size() != 0) begin
-        index = port_beat_wait[chan][0];
-        if (port_reads[index].first_valid == 0) port_reads[index].first_valid = cycle;
-        if (fr_tready[chan]) begin
-          port_beats[index].push_back(cycle);
-          if (fr_tlast[chan]) void'(port_beat_wait[chan].pop_front());
-        end
-      end
-      key = chan * 256 + int'(fc_sts[chan].tag);
-      if (fc_sts_valid[chan] && port_status_wait.exists(key)) begin
-        index = port_status_wait[key];
-        if (port_reads[index].status_valid == 0) port_reads[index].status_valid = cycle;
-        if (fc_sts_ready[chan]) begin
-          port_reads[index].status = cycle;
-          port_status_wait.delete(key);
-        end
-      end
-      if (fc_cmd_valid[chan] && fc_cmd_ready[chan] && fc_cmd[chan].op != FOP_PROGRAM) begin
-        index = port_reads.size();
-        port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
-                                          fc_cmd[chan].page),
-                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0});
-        port_beat_wait[chan].push_back(index);
-        port_status_wait[chan*256+int'(fc_cmd[chan].tag)] = index;
-      end
-    end
-  end
-end
-
-function automatic void start_port_reads();
-  port_reads.delete();
-  port_beats.delete();
-  port_watch_on = 1;
-endfunction
-
-function automatic longint unsigned first_beat(int read);
-  return port_beats.exists(read) && port_beats[read].size() != 0 ? port_beats[read][0] : 0;
-endfunction
-
-function automatic longint unsigned last_beat(int read);
-  return port_beats.exists(read) && port_beats[read].size() != 0 ?
-      port_beats[read][port_beats[read].size()-1] : 0;
-endfunction
-
-// Page reads followed on their die by a trailer read further on in the same
-// block, which is the walk going on after a page of its own block was
-// picked. That trailer read must not be commanded before the page read's
-// status was taken.
+// Full reads each followed on their die by the trailer read of a later page
+// of the same block, which must be commanded after the full read's status
 function automatic int trailers_behind_pages(string label);
   int found;
   found = 0;
   foreach (port_reads[index]) begin
     if (!port_reads[index].full) continue;
     for (int later = index + 1; later < port_reads.size(); later++) begin
-      if (port_reads[later].addr[26:21] != port_reads[index].addr[26:21]) continue;
+      if (die_key(port_reads[later].addr) != die_key(port_reads[index].addr)) continue;
       if (!port_reads[later].full && port_reads[later].addr[20:9] ==
           port_reads[index].addr[20:9] && port_reads[later].addr[8:0] >
           port_reads[index].addr[8:0]) begin
         found++;
         if (port_reads[index].status == 0 ||
             port_reads[later].command <= port_reads[index].status)
-          tb_error($sformatf("%s: trailer read of %s in cycle %0d, page read of %s open till %0d",
+          tb_error($sformatf("%s: trailer read of %s in cycle %0d, full read of %s open till %0d",
                              label, addr_text(port_reads[later].addr),
                              port_reads[later].command, addr_text(port_reads[index].addr),
                              port_reads[index].status));
@@ -624,11 +1237,12 @@ function automatic int trailers_behind_pages(string label);
   return found;
 endfunction
 
-// A whole dump in one block of one die, resumed twice without a reset in
-// between. Every page of pass 2 sits on the walk's channel, so a page read
-// can only be picked while the walk waits for one of the eight slots, and
-// the walk's next trailer read on that die then queues behind it. In the
-// first run every read status carries the fail bit, which resume ignores.
+// A whole dump in one block of one die, beside an erased block on another
+// die, resumed twice without a reset in between. The die's reads form one
+// chain: in pass 2 each page's full read comes right after its trailer read,
+// and the next trailer read of the block only after the full read's status.
+// In the first run every read status carries the fail bit, which resume
+// ignores.
 task automatic test_resume_read_order();
   model_entry_t entries[$];
   model_dump dump;
@@ -657,15 +1271,15 @@ task automatic test_resume_read_order();
     int full;
     label = (run == 0) ? "read status fail set" : "second RESUME without a reset";
     flash_read_fail_pct = (run == 0) ? 100 : 0;
-    start_port_reads();
     resume_and_check(scan, 1);
-    port_watch_on = 0;
     behind = trailers_behind_pages(label);
     full = 0;
     foreach (port_reads[index]) if (port_reads[index].full) full++;
-    $display("[%0d] %s: %0d reads, %0d of them in full, %0d trailer reads behind a page read of their block",
+    $display("[%0d] %s: %0d reads, %0d of them in full, %0d trailer reads behind a full read of their block",
              cycle, label, port_reads.size(), full, behind);
-    if (behind == 0) tb_error($sformatf("%s: the walk never went on behind a page read", label));
+    if (behind != dump.n)
+      tb_error($sformatf("%s: %0d trailer reads follow a page read of their block, the dump gives %0d",
+                         label, behind, dump.n));
   end
   flash_read_fail_pct = 0;
 endtask

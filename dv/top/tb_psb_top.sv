@@ -623,6 +623,7 @@ module tb_psb_top;
   `include "psb_irq_tests.svh"
   `include "psb_budget_tests.svh"
   `include "psb_full_chain_tests.svh"
+  `include "psb_walk_tests.svh"
   `include "psb_measure_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
@@ -706,7 +707,18 @@ module tb_psb_top;
       "large_budget_journal_read",
       "budget_journal_issue",
       "measure_resume",
-      "measure_resume_slc"
+      "measure_resume_slc",
+      "measure_resume_order",
+      "measure_resume_small",
+      "large_walk_parallel",
+      "large_walk_order",
+      "large_stop_at_take",
+      "large_copy_orders",
+      "large_slots_throttled",
+      "large_fallback_inflight",
+      "large_listed_twice",
+      "large_walk_bound",
+      "small_walk_parallel"
   };
 
 `ifdef PSB_NETLIST
@@ -829,5 +841,16 @@ module tb_psb_top;
   `PSB_TEST(budget_journal_issue)
   `PSB_TEST(measure_resume)
   `PSB_TEST(measure_resume_slc)
+  `PSB_TEST(measure_resume_order)
+  `PSB_TEST(measure_resume_small)
+  `PSB_TEST(large_walk_parallel)
+  `PSB_TEST(large_walk_order)
+  `PSB_TEST(large_stop_at_take)
+  `PSB_TEST(large_copy_orders)
+  `PSB_TEST(large_slots_throttled)
+  `PSB_TEST(large_fallback_inflight)
+  `PSB_TEST(large_listed_twice)
+  `PSB_TEST(large_walk_bound)
+  `PSB_TEST(small_walk_parallel)
 
 endmodule

@@ -10,7 +10,7 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
-	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/top.mk \
+	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh dv/top/top.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -441,3 +441,49 @@ TOP_TESTS += top-budget_journal_issue
 
 top-budget_journal_issue: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,budget_journal_issue,small,86,+timeout=4000000)
+
+# Parallel resume walk: dies side by side, fixed read order per die, stops,
+# copy orders, throttled decoders, fall-back, blocks listed twice and the
+# pass bounds
+TOP_WALK_TESTS := large_walk_parallel large_walk_order large_stop_at_take large_copy_orders \
+	large_slots_throttled large_fallback_inflight large_listed_twice large_walk_bound
+TOP_TESTS += $(addprefix top-,$(TOP_WALK_TESTS)) top-small_walk_parallel
+.PHONY: $(addprefix top-,$(TOP_WALK_TESTS)) top-small_walk_parallel
+
+top-large_walk_parallel: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_walk_parallel,large,91,+timeout=3000000)
+
+top-large_walk_order: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_walk_order,large,92,+timeout=3000000)
+
+top-large_stop_at_take: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_stop_at_take,large,93,+timeout=4000000)
+
+top-large_copy_orders: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_copy_orders,large,94,+timeout=4000000)
+
+top-large_slots_throttled: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_slots_throttled,large,95,+timeout=4000000)
+
+top-large_fallback_inflight: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_fallback_inflight,large,96,+timeout=3000000)
+
+top-large_listed_twice: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_listed_twice,large,97,+timeout=3000000)
+
+top-large_walk_bound: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_walk_bound,large,98,+timeout=6000000)
+
+top-small_walk_parallel: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,small_walk_parallel,small,99,+timeout=3000000)
+
+# The full-size dump resumed at 8,000 cycles with its scan list die by die
+# and shuffled, and the small build's full-size figure
+TOP_MEASURE += measure-resume-order measure-resume-small
+.PHONY: measure-resume-order measure-resume-small
+
+measure-resume-order: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,measure_resume_order,large,33,+timeout=40000000)
+
+measure-resume-small: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,measure_resume_small,small,33,+timeout=40000000)
