@@ -78,7 +78,7 @@ Each build is read through its file list, `rtl/psb_small.f` or
 | slang 11, Yosys 0.69 with `read_slang` | `lint`, `elab` |
 | Verible (`verible-verilog-format`) | `lint` |
 | Python 3 with galois 0.4.12 (`python3 -m pip install galois==0.4.12`) | `test` (BCH vectors), `mutants` |
-| SymbiYosys with yices, eqy | `formal`, `mutant-m34-proof`, `mutant-m03-proof` |
+| SymbiYosys with yices and bitwuzla, eqy | `formal`, `mutant-m03-proof` |
 | rumur and an x86-64 C compiler | `model` |
 | Icarus Verilog 13 | `netlist-xstart` |
 | OpenROAD flow scripts (26Q2) in `FLOW_HOME`, default `/opt/orfs/flow` | `synth`, `pnr`, `netlist-test`, `netlist-xstart` |
@@ -92,7 +92,6 @@ make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make model     # Murphi models of the wcq pipeline and the dump order (outside CI)
 make mutant-m03-proof  # eqy proof of mutation row m03 (outside CI, 2 min)
-make mutant-m34-proof  # SymbiYosys proof of mutation row m34 (outside CI, 2 min)
 make measure-dump      # full-size dump of the large build (outside CI, 2 min)
 make measure-resume    # resume of that dump at two read times (outside CI, 55 min)
 make power-cut         # 2,000 power-cut trials (outside CI, 10 min on three cores)
@@ -155,7 +154,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants and the DRAM lane turn at small sizes](doc/formal.rst#results) | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
 | [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.4% | `make coverage` |
-| [Mutation check, 30 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 26 killed, m03 and m34 equivalent, m28 and m33 waived, none survived | `mutants`, `mutant-m03-proof` and `mutant-m34-proof` (outside CI) |
+| [Mutation check, 37 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | not run on this table: rows m02, m30 and m34 left with their lines, and m35 to m44 were drawn over the resume walk and the read table | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 398,639 cells, 119 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
