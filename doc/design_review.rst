@@ -926,8 +926,9 @@ and rows 66 to 74 from a review of the rewritten specification.
      - A page read waiting in fq for a status at the fault is still
        commanded and streamed, adding a read time and a page to the stop.
      - medium
-     - fq drops every read not shown at the fault, so at most one read
-       command follows the fault pulse.
+     - fq drops every read not shown at the fault. Only the reads already in
+       a channel's command slot and the one shown still follow the fault
+       pulse, at most ``CHANNELS`` + 1, where up to 64 reads could before.
      - top ``large_resume_stop``, ``large_stop_at_take``
      - not yet run
    * - 70

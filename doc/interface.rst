@@ -1016,7 +1016,9 @@ A fault qualified during RESUME stops the scan. No further request is made,
 and a request already offered to fq stays offered until fq takes it. From the
 cycle after the fault pulse, fq shows no new command and drops every read
 that it holds and has not shown. A command already shown stays until its
-channel takes it, so at most one read command follows the fault pulse. The
+channel takes it. A read command that fq has already passed to a channel's
+command slot is still taken by the channel, so at most ``CHANNELS`` + 1 read
+commands follow the fault pulse, one from each slot and the one shown. The
 data of every read commanded is taken at the channel ports, passes the
 decoders and is discarded. The stop ends,
 and the mode returns to IDLE with the result "stopped", only once fq holds no
@@ -1146,7 +1148,8 @@ At the flash ports this gives the following, for every build:
   of 128 that frees its chunk buffer), not counting the cycles in which a
   beat of a trailer read is taken at any channel port, because a trailer
   codeword goes ahead of a page's next codeword.
-* After a fault pulse during RESUME at most one read command is taken.
+* After a fault pulse during RESUME at most ``CHANNELS`` + 1 read commands
+  are taken.
 
 Results
 ~~~~~~~

@@ -448,6 +448,7 @@ function automatic int head_wait(int read);
   int run;
   int longest;
   int others[$];
+  int trailers[$];
   longint unsigned from;
   longint unsigned to;
   from = port_reads[read].first_valid;
@@ -455,20 +456,30 @@ function automatic int head_wait(int read);
   if (from == 0 || to <= from + HEAD_WAIT_LIMIT) return 0;
   foreach (port_reads[other]) begin
     if (port_reads[other].command > to) break;
-    if (other == read || port_reads[other].full != port_reads[read].full ||
-        port_reads[other].first_beat == 0 || port_reads[other].first_beat > to ||
-        port_reads[other].last_beat < from)
+    if (other == read || port_reads[other].first_beat == 0 ||
+        port_reads[other].first_beat > to || port_reads[other].last_beat < from)
       continue;
-    others.push_back(other);
+    if (port_reads[other].full == port_reads[read].full) others.push_back(other);
+    if (!port_reads[other].full) trailers.push_back(other);
   end
+
+  // Cycles with a trailer read between its first and last beat are left
+  // out, a little more than the specification's cycles of trailer beats,
+  // because the ports keep only those two beats of each read.
   run = 0;
   longest = 0;
   for (longint unsigned at = from; at < to; at++) begin
     int flowing;
+    bit trailer_beats;
     flowing = 0;
+    trailer_beats = 0;
     foreach (others[k])
     if (at >= port_reads[others[k]].first_beat && at <= port_reads[others[k]].last_beat)
       flowing++;
+    foreach (trailers[k])
+    if (at >= port_reads[trailers[k]].first_beat && at <= port_reads[trailers[k]].last_beat)
+      trailer_beats = 1;
+    if (trailer_beats) continue;
     run = (flowing < RESUME_DECODERS) ? run + 1 : 0;
     if (run > longest) longest = run;
   end
@@ -773,8 +784,9 @@ function automatic void check_stop_ports(longint unsigned fault_at, longint unsi
   end
   $display("[%0d] %s: %0d reads, %0d commanded after the fault pulse in cycle %0d, stop ended in %0d",
            cycle, label, port_reads.size(), late, fault_at, stopped_at);
-  if (late > 1)
-    tb_error($sformatf("%s: %0d read commands taken after the fault pulse", label, late));
+  if (late > CHANNELS + 1)
+    tb_error($sformatf("%s: %0d read commands taken after the fault pulse, above %0d", label,
+                       late, CHANNELS + 1));
 endfunction
 
 // Trailer reads of one walk over the scan list last checked

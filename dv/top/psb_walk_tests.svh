@@ -844,8 +844,9 @@ task automatic test_large_stop_at_take();
       if (walk_reads[index].command > fault_cycle) after++;
       if (walk_reads[index].command == fault_cycle) taken = index;
     end
-    if (after > 1)
-      tb_error($sformatf("%s: %0d read commands taken after the fault pulse", label, after));
+    if (after > CHANNELS + 1)
+      tb_error($sformatf("%s: %0d read commands taken after the fault pulse, above %0d", label,
+                         after, CHANNELS + 1));
     if (taken >= 0) begin
       int chan;
       chan = int'(walk_reads[taken].addr[26:23]);
