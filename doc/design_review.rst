@@ -855,7 +855,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        its last beat and status and the decoders and checkers are empty.
      - top ``large_stop_at_take`` (the fault swept over the cycles around a
        channel taking one of two ready reads, then RESUME at once)
-     - not yet run
+     - passes
    * - 62
      - Firmware lists its blocks die by die. Taking entries in list order
        keeps one die busy at a time, and finding a die's next entry by
@@ -865,7 +865,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        entry hands its die the next one.
      - top ``large_walk_order`` and ``measure-resume-order`` (scan list die
        by die and shuffled)
-     - not yet run
+     - passes (``large_walk_order``), ``measure-resume-order`` not run
    * - 63
      - Two passing copies of sequence number s at (9, 4) and (30, 1) give
        their verdicts in either order, or in consecutive cycles where both
@@ -875,7 +875,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        goes through one read-modify-write path, one verdict at a time, that
        keeps the lower position.
      - top ``large_copy_orders`` (both orders and consecutive cycles)
-     - not yet run
+     - passes
    * - 64
      - At a read time of 40 cycles, with every slot held and both decoders
        busy, a trailer verdict makes a page wanted with no place to keep it.
@@ -885,7 +885,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        until that page's verdict.
      - top ``large_slots_throttled`` (read time 40, read beats held back so
        every die waits with a wanted page)
-     - not yet run
+     - passes
    * - 65
      - G's walk ends with page 17 missing while reads of G still wait for
        verdicts. G - 1's seal check reloads the CRC list under them, or its
@@ -894,7 +894,7 @@ and rows 66 to 74 from a review of the rewritten specification.
      - The fall-back starts only when G's walk has ended and no read of G
        waits for its verdict.
      - top ``large_fallback_inflight``
-     - not yet run
+     - passes
    * - 66
      - A seal of G fails to program in blocks A, B and C, leaving decodable
        trailers, and lands in E. With A listed twice the four lowest
@@ -903,7 +903,7 @@ and rows 66 to 74 from a review of the rewritten specification.
      - The four copies are four different pages. A copy with the address of
        one already kept only moves it to the lower of the two positions.
      - top ``large_listed_twice``
-     - not yet run
+     - passes
    * - 67
      - A trailer bound to decoder 0, which is in a page's chunk 5, waits 254
        cycles while decoder 1 has nothing bound, and the two-cycle rule at
@@ -913,7 +913,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        wait from the first beat at the channel head to its taking, 394
        cycles while fewer than ``DECODERS`` reads of its kind are streaming.
      - the binding monitor of every top-level test
-     - not yet run
+     - passes
    * - 68
      - The rule that reads of different dies overlap held for a
        one-at-a-time scan too, and its read time had no number.
@@ -921,7 +921,7 @@ and rows 66 to 74 from a review of the rewritten specification.
      - With every R at least 8 × ``CHANNELS`` + 16, some cycle of pass 1 has
        a read open on every die that holds a walked entry.
      - top ``large_walk_parallel``, ``small_walk_parallel``
-     - not yet run
+     - passes
    * - 69
      - A page read waiting in fq for a status at the fault is still
        commanded and streamed, adding a read time and a page to the stop.
@@ -930,7 +930,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        a channel's command slot and the one shown still follow the fault
        pulse, at most ``CHANNELS`` + 1, where up to 64 reads could before.
      - top ``large_resume_stop``, ``large_stop_at_take``
-     - not yet run
+     - passes
    * - 70
      - A stop in pass 1 leaves ``RESUME_NEWEST`` at whatever generation the
        verdicts so far showed, which depends on timing, and firmware could
@@ -940,7 +940,7 @@ and rows 66 to 74 from a review of the rewritten specification.
        before that leaves the previous value. The counters and manifest of
        a stopped scan are stated as not defined.
      - top ``resume_stop``, ``large_resume_stop``
-     - not yet run
+     - passes
    * - 71
      - After a stop with power not qualified good, RESUME is accepted, and
        no fault can stop that scan because none is qualified until power
@@ -978,4 +978,4 @@ and rows 66 to 74 from a review of the rewritten specification.
        and discarded beats pass the decoders.
      - the bound checks of ``large_walk_bound`` and the rewritten pass 2
        tests
-     - not yet run
+     - passes

@@ -7,8 +7,11 @@ the channels, and seals a generation-numbered checkpoint. At the next power-up
 it scans the dump, picks the newest complete generation and hands firmware a
 manifest.
 
-This is release 1.0. The measured results, the layout table and the CI times
-below come from runs on its RTL, each named by its make target.
+This is release 1.0 with the resume walk across all dies added after it. The
+measured results, the layout table and the CI times below come from runs on
+the release RTL, each named by its make target, except the resume rows, which
+come from runs on the walk across all dies. The layout rows of `psb_resume`
+and `psb_fq` are those of the release RTL (see the known issues).
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -40,8 +43,8 @@ below come from runs on its RTL, each named by its make target.
 | Striping over channels and dies from the firmware's pool of pre-erased SLC blocks, in-flight table, failed programs moved to a spare block, reserve blocks | `psb_fq` |
 | Data, journal, bitmap, tag and seal pages, a 2-bit status (persisted, skipped for energy, poisoned) for every acknowledged entry in the seal, which is built only when every page it lists has completed | `psb_ckpt` |
 | 32-bit parallel odd syndromes by Horner's rule (even ones squared), inversionless Berlekamp-Massey failing when deg Λ differs from the register length, 32-parallel Chien search skipped when every syndrome is zero and failing when its root count differs from deg Λ, three chunk buffers | `psb_bchdec` |
-| Two-pass resume scan rejecting erased and torn pages, out-of-range headers, stale generations in reused blocks and conflicting duplicates, every loop bounded | `psb_resume` |
-| Seal copies, fall-back by one generation, manifest for firmware, newest generation seen in `RESUME_NEWEST`, pass 2 page reads on both decoders at once | `psb_resume`, `psb_fq_read` |
+| Two-pass resume scan walking every die at once, one read per die outstanding, rejecting erased and torn pages, out-of-range headers, stale generations in reused blocks and conflicting duplicates, every loop bounded, results independent of timing | `psb_resume`, `psb_resume_walk` |
+| Seal copies, fall-back by one generation, manifest for firmware, newest generation seen in `RESUME_NEWEST`, resume reads held in a table with one place per die and bound to a decoder at the head of their channel | `psb_resume`, `psb_fq_read` |
 | Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, resume through the links | `psb_seq_chain`, `psb_ckpt_chain`, `psb_resume` |
 | Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
 | APB4 registers with range checks that refuse an empty block pool or a zero window, pool and scan windows, events and interrupts | `psb_regs` |
@@ -145,10 +148,9 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [JOURNAL budgets during a journal page read or at its issue](doc/results.rst#journal-reads) | seal, truncation mark, event log and resume as the model predicts | on the small build the seal holds 9 of 16 journal pages, marked truncated | `top-budget_journal_read` and two more |
 | [Repeat dumps at the top of the generation range](doc/results.rst#generations-and-repeat-dumps) | no generation wraps, seal and resume match the model | one repeat dump at 0xFFFFFFFF, then `REPEAT_REFUSED` | `top-generation_wrap` |
 | [Repeat-dump chain to `MAX_PAGES`, large build](doc/results.rst#generations-and-repeat-dumps) | page table and manifest full, next repeat dump refused | resume returns generation 302 with 2,304 pages in 9.6 million cycles | `top-full_chain` |
-| [Resume pass 2, large build](doc/results.rst#pass-2-on-both-decoders) | both decoders at once, so faster than one decoder | 60 full reads in 139,165 cycles against at least 252,480 for one decoder | `top-large_resume` |
-| [Resume pass 2 over blocks of many pages](doc/results.rst#blocks-of-many-pages) | within the specification's bound of 219,481 cycles | 153,719 cycles in two blocks of 24 pages, 182,120 in one block of 48 | `top-large_resume_deep_blocks` |
-| [Resume pass 2 rules at the ports](doc/results.rst#rules-at-the-ports) (review cases 55 to 58 and 60) | each pass 2 within its own bound, rules as specified | a pass 2 that ends in a fall-back took 64,499 cycles against its bound of 145,444 | `top-large_fallback_bound` and four more |
-| [Resume of the full-size dump](doc/results.rst#full-size-resume) | pass 2 within the specification's bound, no resume time set | 29.8 ms at a read time of 40 cycles, 193.6 ms at 8,000 (seed 33) | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
+| [Resume walk across all dies](doc/interface.rst#walk) | every die that holds a walked entry has a read open at once in pass 1 when R is at least 8 x CHANNELS + 16 | 64 of 64 dies in the large build and 32 of 32 in the small one, at a read time of 2,000 cycles | `top-large_walk_parallel`, `top-small_walk_parallel` |
+| [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
+| [Resume of the full-size dump](doc/interface.rst#bounds) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles | see the known issues | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed | `power-cut` |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
@@ -204,6 +206,11 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Resume pass 2 on blocks that hold many pages | the pages of one scan list entry sit on one die, so pass 2 over such a dump runs at about the speed of one decoder (`doc/results.rst`, case 37 of `doc/design_review.rst`) |
+| Full-size resume on the walk across all dies | `measure-resume-fast` and `measure-resume-slc` ran on an earlier state of this RTL (before the stop drop, the seal copy rule for a block listed twice and `RESUME_NEWEST` at the end of pass 1) and its testbench: 4,777,785 cycles (14.9 ms) at a read time of 40 cycles and 5,054,124 (15.8 ms) at 8,000, both with results as the model predicts, against the target of 6,400,000. They have not been run on this RTL, and `measure-resume-order` and `measure-resume-small` have not been run |
+| Layouts of `psb_resume`, `psb_fq_small` and `psb_fq` on the walk across all dies | not laid out yet. The first runs of `psb_resume` and `psb_fq_small` were stopped by the machine's memory limit in detailed routing, and the layout table gives the release RTL's figures. `make synth` has not been run on this RTL either |
+| Review cases 36 to 43 and 54 to 60 | their tests check the rules of the walk across all dies, but the rows of `doc/design_review.rst` still describe the one-read-at-a-time rules and figures of the release, and so does the Resume section of `doc/results.rst` |
+| RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
+| Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
+| The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`). `make test` runs the test and reports the failure without failing |
