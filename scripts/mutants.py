@@ -453,6 +453,19 @@ def statement(source, line):
     raise ValueError(f"statement at line {line} does not end")
 
 
+def start_of(source, line):
+    """The line on which the statement that holds the given line starts: the
+    line itself, or, for a continuation line, the first line after the
+    nearest line above that ends a statement or opens a block."""
+    first = line
+    while first > 1:
+        above = mask(source[first - 2], False)[0].strip()
+        if above == "" or re.search(r"(;|\bbegin|\bend|\belse)$", above):
+            break
+        first -= 1
+    return first
+
+
 def build_copy(rows, folder, source):
     """The copy of the repository with every row behind the select."""
     shadow(folder, source)
@@ -464,13 +477,15 @@ def build_copy(rows, folder, source):
             continue
         path = folder / "rtl" / row["file"]
         lines = path.read_text().splitlines()
-        code, last = statement(lines, line)
-        new = [mask(row["new"], False)[0].strip()] + code[1:]
+        first = start_of(lines, line)
+        code, last = statement(lines, first)
+        new = list(code)
+        new[line - first] = mask(row["new"], False)[0].strip()
         text = selected(" ".join(code), " ".join(new), int(row["id"][1:]))
         taken = spans.setdefault(row["file"], [])
-        if any(line <= end and start <= last for start, end, _ in taken):
+        if any(first <= end and start <= last for start, end, _ in taken):
             raise SystemExit(f"{row['id']} shares a statement with another row")
-        taken.append((line, last, text))
+        taken.append((first, last, text))
         notes[row["id"]] = ("", "" if line == int(row["line"]) else f"line now {line}")
 
     # the select is declared on the line that closes the port list, so that
