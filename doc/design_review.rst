@@ -430,11 +430,20 @@ Pass 2 reads
        beat but has no verdict yet would not make the walk wait, so a second
        copy is read and may be counted as a conflict.
      - high
-     - A page holds its slot from the trailer verdict that made it wanted
-       until its own verdict. The walk waits while an earlier copy holds a
-       slot, and pass 2 ends only when no slot is held.
-     - top ``large_resume_copies`` (failing and passing copies just ahead
-       of their pages, the only passing copy in the last entry)
+     - A page holds its slot from the trailer verdict that made it wanted until
+       its own verdict, and pass 2 ends only when no slot is held. The walk
+       across all dies keeps both rules and changes the rest: a die has one
+       read outstanding from request to verdict, so a wanted copy's full read
+       is its die's next read, every wanted copy is read in full, and pass 2
+       ends, and a fall-back starts, only once the walk has ended and every
+       verdict of the pass is in. A second copy is therefore read by rule and
+       counted from the set of reads, not from which verdict came first.
+     - top ``large_resume_copies`` (a failing and a passing copy of two pages
+       on every channel, ahead of the dump in the scan). The test now checks at
+       the ports, where it read the slots inside resume before: each die's
+       reads follow the model's walk, every wanted copy is read in full right
+       after its trailer, and the result, manifest and counters are the
+       model's. Pass 2 read 224 trailers and 61 pages in full in 138,006 cycles
      - passes
    * - 37
      - The pages of one scan list entry sit on one channel, and page reads
@@ -442,34 +451,22 @@ Pass 2 reads
        fills the slots with one channel's pages and runs pass 2 at about the
        speed of one decoder.
      - medium
-     - None. A die reads one page at a time, and with no buffer in front of
-       a decoder the channel moves a page's beats only as fast as the
-       decoder takes them, so two decoders cannot share one die's pages
-       (handing them alternate codewords leaves each codeword queued behind
-       the one before on the channel). Pages of other dies lie in later
-       entries, which the walk reaches only as slots are freed. Reaching
-       them sooner would take more slots or a walk that runs ahead of its
-       entry, which this design does not have. Resume time has no target,
-       and by the bound below pass 2 over a full-size dump (2,189 pages, 42
-       cycles of read time) ends within about 11.6 million cycles (36 ms).
-       The specification states the limit and a bound on pass 2 from the
-       read, decode, command and status times, and the README lists the
-       limit among the known issues.
-     - top ``large_resume_deep_blocks`` (a dump of 42 pages preloaded into
-       two blocks of 24 pages on two channels and then into one block of 48,
-       each result as the model predicts and pass 2 within the bound,
-       counted at the ports). Pass 2 took 153,719 and 182,120 cycles against
-       a bound of 219,481. With
-       two blocks decoder 0 took 34 of the 41 page reads and was busy 95.7%
-       of the pass, decoder 1 19.7%, so the pass took about 34 page reads'
-       time where the 24 pages of the first die alone need 24.
-       ``measure-resume`` resumes the full-size dump of ``measure-dump``
-       (2,189 pages in 66 scan list entries) after a power cut. With a read
-       time of 40 cycles pass 2 took 9,280,898 cycles against a bound of
-       11,648,489, and decoder 0 took 2,083 of the 2,188 page reads, so the
-       pass ran at the speed of one decoder (its input alone needs 9,329,632
-       cycles). With 8,000 cycles (25 us) it took 43,721,930 against
-       47,014,769
+     - None in release 1.0, which walked one entry at a time. The walk across
+       all dies removes the limit. Every die walks its own entries, and a read
+       is bound to a free decoder when its first beat reaches the head of its
+       channel, so pages of different dies keep both decoders busy. A single
+       die still reads one page at a time, and a dump held by one die runs at
+       that die's pace.
+     - top ``large_resume_deep_blocks`` (the dump of 42 pages in two blocks of
+       24 on two channels, then in one block of 48, each result as the model
+       predicts and pass 2 within its bound at the ports). Pass 2 took 109,133
+       cycles against 331,551 with two blocks (153,719 in release 1.0) and
+       186,728 against 505,583 with one (182,120), the second being one die's
+       chain of reads. ``measure-resume-fast`` and ``measure-resume-slc``
+       resume the full-size dump. Pass 2 read 2,188 pages in full in
+       4,725,662 cycles at a read time of 40 and 4,747,866 at 8,000, where
+       the pages alone take 4,664,816 cycles of two decoders' input and
+       release 1.0 took 9,280,898 and 43,721,930
      - passes
    * - 38
      - After the walk's channel condition lapses, a page of the walk's own
@@ -477,54 +474,80 @@ Pass 2 reads
        waits for the whole page and its status. The claim that the condition
        keeps trailer reads from queueing behind pages was too broad.
      - low
-     - The claim covers only a walk that moves on, and the wait after a
-       lapse is stated.
-     - top ``resume_read_order`` (a whole dump in one block of one die, so
-       its page reads start only while the walk waits for a slot. In each
-       of two RESUMEs the walk's next trailer read on that die follows a
-       page read of its block 3 times, and each time it is commanded after
-       that read's status)
+     - The walk across all dies makes the wait a rule. In pass 2 a wanted
+       page's full read is its die's next read after its trailer, and the die's
+       next trailer read follows that page's verdict and is commanded after its
+       status, since a die has one read between command and status.
+     - top ``resume_read_order`` (a whole dump in one block of one die). In
+       each of two RESUMEs 14 trailer reads follow a full read of their block,
+       one for each page of the dump, and the port check of every resume test
+       rejects a read commanded before the status of the read before it on its
+       die
      - passes
    * - 39
      - Between two pages each decoder waits for the flash read time and the
        command latency, so its use stays below one.
      - medium
-     - Stated as a limit. Each decoder's next page is picked as soon as the
-       last one's status is in, and ``large_resume`` prints the busy fraction.
-     - top ``large_resume``
+     - Stated as a limit in release 1.0. With the walk across all dies the
+       pages of several dies are in flight at once, so one die's read time
+       overlaps another's page at the decoder, and the limit is gone where the
+       dump spans dies.
+     - top ``large_resume``, which fails if pass 2 takes as long as one decoder
+       alone would. Its first scan read 76 pages in full in 171,004 cycles of
+       pass 2, where one decoder's input alone needs 319,808 (1.87 times as
+       long). The full-size figures are in ``doc/results.rst``
      - passes
    * - 40
      - A page read whose status comes late blocks fq's one page holding
        register with the next page for its die, so the other decoder waits
        far longer than 64 cycles. The count of 64 had no start.
      - medium
-     - A page read stays open until its status, fq holds one page read per
-       decoder, and the count starts when the waiting page, the free decoder
-       and a running scan first meet.
-     - the 64-cycle watch of every top-level test, ``a_decoder_fed`` in
-       ``psb_resume_fetch``
+     - A page read stays open until its status. The walk across all dies
+       replaced fq's page holding registers with a table of one place per die,
+       so a read that waits for its die's status holds only its own die. A read
+       is bound to a decoder when its first beat is at its channel head, and
+       the first beat waits there only while every decoder has a read of its
+       kind bound, apart from cycles with trailer beats of that decoder, within
+       394 cycles.
+     - ``a_first_beat_wait`` in ``psb_fq_read``, which checks that rule in
+       every top-level test, and the port check of every resume test, which
+       fails a first beat held more than 394 cycles at its channel head with a
+       decoder of its kind free. The port check leaves out every cycle in which
+       a trailer read is between its first and last beat, more than the rule
+       does (README, known issues). ``a_decoder_fed`` left with the fetch logic
+       it checked
      - passes
    * - 41
      - After a stop, a page read held in fq behind a late status is
        commanded once the channels and decoders look empty and the mode is
        already IDLE, so a new RESUME meets its codewords.
      - high
-     - The stop ends only when fq holds no request and none is offered,
-       every commanded read has returned its last beat and its status, and
-       the decoders and checkers are empty.
-     - top ``large_resume_stop`` (fault with both decoders busy, no read
-       command after the stop, then a full RESUME)
+     - The stop ends only when fq holds no read and none is offered, every
+       commanded read has returned its last beat and its status, and the
+       decoders and checkers are empty. With the walk across all dies fq holds
+       a read for each die, so from the cycle after the fault pulse it shows no
+       new command and drops every read it has not shown, and at most
+       ``CHANNELS`` + 1 read commands follow the pulse.
+     - top ``large_resume_stop`` (fault once two full reads have beats in
+       flight at the ports, then a full RESUME as the model predicts). At the
+       ports no read was commanded after the fault pulse (the limit is 17),
+       every read had its last beat and status before ``RESUME_STOPPED``, and
+       none was commanded in the 20,000 cycles after it. ``large_stop_at_take``
+       (row 61) puts the fault at a channel taking one of two ready reads
      - passes
    * - 42
      - A program or read in flight at a reset can return its status or
        beats after it, and a later resume read with the same tag takes them
        for its own.
      - medium
-     - The channel controllers must be reset with the block, stated for
-       every operation under Clock and reset. The channel model drops its
-       queues at reset.
-     - top ``large_resume_reset`` (reset with both decoders busy, then a
-       full RESUME), ``large_reset_dump``, ``power_cut_short``
+     - The channel controllers must be reset with the block, stated for every
+       operation under Clock and reset. The channel model drops its queues at
+       reset. Unchanged by the walk across all dies.
+     - top ``large_resume_reset`` (reset once two full reads have beats in
+       flight at the ports, an access in the first cycle after it, then a full
+       RESUME checked at the ports and against the model),
+       ``large_reset_dump``, ``power_cut_short``. The setup now waits on the
+       port record, where it read the decoders' state before
      - passes
    * - 43
      - Several rules were open to two readings: the scan read's decoder
@@ -533,54 +556,37 @@ Pass 2 reads
        set, the port at which a trailer's first beat is seen, and the bound
        on the new waits.
      - low
-     - Each is stated: the pointer wraps and only a reset clears it, the
-       decoder is chosen from the page reads open in the cycle before the
-       scan read is offered, the limit of one full read is on the decoder's
-       input, the walk's channel is that of the last entry started, the fail
-       bit of a read status is ignored, the beat is seen at the channel port
-       a cycle late, and the waits are bounded by the eight slots and the
-       flash reads.
-     - top ``resume_read_order`` (every read status of the first RESUME
-       has the fail bit set, and a second RESUME follows without a reset,
-       both as the model predicts). The bound on the waits is the 64-cycle
-       watch of every top-level test. The rules inside resume and fq are
-       concurrent assertions that run in every top-level test, and each has
-       cover points for the cases where it decides something, all hit in
-       ``make test``. The scan read's decoder and pointer:
-       ``a_scan_decoder`` in ``psb_resume``, with a scan read that passes
-       decoder 0's open page read and a wrap with both decoders busy in
-       ``large_resume``. The limit on a decoder's input:
-       ``a_codeword_alone``, ``a_one_full_read`` and ``a_trailer_first`` in
-       ``psb_fq_read``, with a trailer codeword between two codewords of a
-       page and a page going in while the last one's codewords are still
-       decoding in ``large_resume`` and ``resume_fallback``. The cycle a
-       trailer's first beat is seen: ``a_trailer_first``, with a page
-       codeword going first because the trailer's beat came in that cycle in
-       ``large_resume`` and ``resume_fallback``. The walk's channel:
-       ``a_walk_chan`` and ``a_walk_lapse`` in ``psb_resume_scan``, with the
-       channel moving between entries, a page released by that move, a
-       lapse while the walk waits and a page of the walk's channel picked in
-       a lapse in ``large_resume`` and ``resume_fallback``. That a RESUME
-       keeps the pointer changes no choice, because the first scan read of
-       every RESUME finds every decoder free, goes to decoder 0 and so sets
-       the pointer. A scan list entry naming a channel or die that the
-       build lacks is skipped and still sets the walk's channel, which the
-       specification does not say, but the scan window refuses such entries,
-       so no scan meets one
+     - Each was stated in release 1.0. The walk across all dies removed the
+       scan read, its decoder pointer and the walk's channel, so those rules
+       are gone. A read is now bound to a decoder at its channel head, a
+       decoder with nothing bound first, the lowest-numbered among equals, and
+       one circular pointer over the channels for each kind. The limit of one
+       full read and one trailer read on a decoder's input stays, a trailer
+       codeword still goes between two codewords of a page, and the fail bit of
+       a read status is still ignored.
+     - top ``resume_read_order`` (every read status of the first RESUME has the
+       fail bit set, and a second RESUME follows without a reset, both as the
+       model predicts). ``a_codeword_alone``, ``a_one_full_read``,
+       ``a_trailer_first``, ``a_kind_owner``, ``a_full_preference`` and
+       ``a_trailer_preference`` in ``psb_fq_read`` run in every top-level test,
+       and ``large_resume_decoder_edges`` checks the binding at the ports (row
+       57). ``a_scan_decoder``, ``a_walk_chan`` and ``a_walk_lapse`` left with
+       the logic they checked
      - passes
    * - 54
      - The pass 2 bound counted from the page table write of the seal's
        entry to the end of the pass, neither of which a testbench sees at a
        port or register.
      - medium
-     - Counted from the first trailer read of pass 2 commanded at its
-       channel port to the ``RESUME_DONE`` pulse, which comes one cycle after
-       the scan ends. The first command comes at least four cycles after the
-       pass starts, so the end term stays V + 10.
-     - top ``large_resume_deep_blocks``, which takes the start from the
-       channel ports and the end from the event log's timestamp. Its two
-       layouts took 153,719 and 182,120 cycles at the ports, 4 fewer than
-       the pass itself
+     - Counted from the first command of the pass taken at its channel port.
+       The walk across all dies gives a new bound, for pass 1 as well as pass
+       2, which ends at the first command of the seal check or at
+       ``RESUME_DONE``, with an end term of V + 10.
+     - the port check of every resume test, which takes each pass from the
+       commands and ``RESUME_DONE`` at the ports, computes its bound from the
+       reads of each die and fails a pass above it where the channels never
+       pause. In ``large_resume_deep_blocks`` pass 2 took 109,133 and 186,728
+       cycles against 331,551 and 505,583
      - passes
    * - 55
      - After a fall-back there are two pass 2 runs with a seal check
@@ -589,17 +595,18 @@ Pass 2 reads
        at 8,000 cycles of read time).
      - medium
      - Each pass 2 is bounded on its own, with its own reads. The pass of G
-       ends at the command of G - 1's first seal copy, with an end term of
-       V + 10 + C, and the seal check is not counted.
-     - top ``large_fallback_bound``. The seal of generation 5 passes and
-       one of its pages fails in place, so its pass 2 ends in a fall-back
-       to generation 4, whose first seal copy fails. At the ports the pass
-       of generation 5 took 64,499 cycles against its bound of 145,444 (47
-       trailer reads and 23 pages), and that of generation 4 took 46,787
-       against 128,129 (47 trailer reads and 19 pages). The 8,871 cycles
-       of the seal check between them are not counted. When the seal of
-       generation 5 fails instead, generation 4 has the only pass 2, and
-       it took 46,784 cycles against 128,129
+       ends at the command of G - 1's first seal copy, and the seal check is
+       not counted. Under the walk across all dies the end term is V + 10 for
+       every pass, since the fall-back waits for every verdict of G.
+     - top ``large_fallback_bound``. The seal of generation 5 passes and one of
+       its pages fails in place, so its pass 2 ends in a fall-back to
+       generation 4, whose first seal copy fails. At the ports the pass of
+       generation 5 took 52,631 cycles against its bound of 131,399 (47 trailer
+       reads and 23 pages), and that of generation 4 took 44,661 against
+       122,871 (47 trailer reads and 19 pages). The 8,874 cycles of the seal
+       check between them are not counted. When the seal of generation 5 fails
+       instead, generation 4 has the only pass 2, and it took 44,661 cycles
+       against 122,871
      - passes
    * - 56
      - A verdict does not wait for the read's status, so with a slow status
@@ -607,29 +614,22 @@ Pass 2 reads
        a seal copy is read, and pass 2 can end with a page read open. Two
        claims said otherwise.
      - medium
-     - The design keeps the verdict independent of the status. The seal
-       copies are alone only between command and last beat, the verdict
-       is stated not to wait for the status, a fall-back's seal copy can
-       meet an open page read, and a RESUME with a result, like a stop, ends
-       only once every status is in.
-     - top ``large_slow_status``, the same layout with every read status
-       held 2,000 cycles past its last beat. At the ports, each of the 6
-       trailer reads of pass 1 that moves to a free die is commanded
-       before the status of the read before it, and the first seal copy
-       of generation 4 is commanded while a page read of generation 5
-       still waits 1,889 cycles for its status. No read is beside a seal
-       copy between its command and its last beat, and ``RESUME_DONE``
-       pulses 3 cycles after the last status. Each of the 36 page reads
-       that follows another on its channel is commanded after the status
-       of that read. The case also needs two RTL details.
-       ``a_seal_alone`` in ``psb_resume`` rejects only a page read whose
-       verdict is still to come beside a seal copy. A verdict frees its
-       slot, and the slot can take a new page before the old read's
-       status, so each decoder keeps the channel of its open page read
-       rather than reading it from the slot (``a_open_channels``). With
-       the channel read from the slot, ``a_open_matches`` in
-       ``psb_resume_fetch`` failed in this test while the port check of
-       channel order did not
+     - The verdict stays independent of the status. The seal copies are alone
+       only between command and last beat, a fall-back's seal copy can meet a
+       read that waits for its status, and a RESUME with a result, like a stop,
+       ends only once every status is in. With the walk across all dies a die's
+       next read waits for its own status, and no other die waits for it.
+     - top ``large_slow_status``, the layout of ``large_fallback_bound`` with
+       every read status held 2,000 cycles past its last beat. At the ports 40
+       of the 47 trailer reads of pass 1 are commanded while a read of another
+       die waits for its status, and the first seal copy of generation 4 is
+       commanded while two page reads of generation 5 wait 1,033 and 1,882
+       cycles for their statuses. No read is beside a seal copy between its
+       command and its last beat, and ``RESUME_DONE`` pulses 4 cycles after the
+       last status. Each of the 40 full reads that another read of its die
+       follows is followed only after its status. ``a_seal_alone`` in
+       ``psb_resume_scan`` holds in every test. ``a_open_channels`` and
+       ``a_open_matches`` left with the fetch logic they checked
      - passes
    * - 57
      - A page read counted as open from its pick, but resume sees it open
@@ -637,63 +637,60 @@ Pass 2 reads
        A scan read offered one cycle after a pick, or just after a status,
        had no defined decoder.
      - low
-     - A page read is open from the cycle after its pick, two cycles before
-       its command at the earliest, through the second cycle after fq takes
-       its status at the channel port. A scan read is offered in the cycle
-       after the walk requests it, at least two cycles before its command.
-     - top ``large_resume_decoder_edges`` (a dump on one channel, read in
-       full a page at a time while the walk reads empty blocks on another
-       channel with a longer read time. The decoder that each pass 2 trailer
-       read takes, as its beats show beside a page read's beats, must match
-       the page reads open three cycles before its command. The test picks
-       start phases, and read times of the walk's channel where needed,
-       that put the choice in the last cycle a page read is open (decoder
-       1), in the first cycle after it closed (decoder 0) and in the first
-       cycle the next page read is open (decoder 1), in five RESUMEs),
-       and ``a_scan_decoder`` in ``psb_resume`` inside the block. fq sends
-       one command a cycle, scan reads first, so a trailer read chosen in
-       the cycle of a pick is commanded one cycle ahead of that page read
+     - The walk across all dies has no scan read and no choice of decoder at
+       the request. A read is bound to a decoder in the cycle its first beat is
+       at the port with the read at the head of its channel's order, as row 43
+       gives.
+     - top ``large_resume_decoder_edges``, rewritten to the binding rule. A
+       dump in two blocks of eight pages on two dies of one channel is read in
+       full while four dies of a second channel walk empty blocks. Each trailer
+       read whose beats come while a page flows must take the decoder with
+       nothing bound, as its beats show beside the page's. The runs vary the
+       second channel's read time and the start phase until trailer reads have
+       come at the start of a page (2), at its end (3) and in the first cycle
+       after the trailer read before them (6). Two runs checked 119 and 116
+       trailer reads beside a page, each result as the model predicts
      - passes
    * - 58
      - The bound used one read time R where channels or read types differ,
        and had the status handshake the wrong way round.
      - low
-     - R is the largest read time of the channels the pass reads, for both
-       read types, and the channel offers each status as soon as its read
-       time allows.
-     - top ``large_resume_read_times`` (a dump of 42 pages in blocks of 16
-       on three channels that read in 42, 242 and 642 cycles at the ports.
-       Pass 2 took 141,224 cycles against the bound of 269,881 with the
-       largest read time) and ``large_resume_decoder_edges`` (two channels
-       with different read times in every run)
+     - R is the largest read time of the channels the pass reads, for both read
+       types, and the channel offers each status as soon as its read time
+       allows. Unchanged by the walk across all dies.
+     - top ``large_resume_read_times`` (a dump of 42 pages on three channels
+       that read in 42, 242 and 642 cycles at the ports). Pass 1 took 11,458
+       cycles against 27,435 and pass 2 105,472 against 269,823, both bounded
+       at the largest read time
      - passes
    * - 59
      - The example's 16 trailer reads hold only with 16 pages per block,
        and the text did not say that pass 2 ends a block at its first erased
        page.
      - low
-     - The example sets ``PAGES_PER_BLOCK`` to 16 and gives the 17th read
-       for larger blocks, and pass 2 is stated to end a block at the first
-       erased page, as the design does.
-     - top ``large_resume_deep_blocks`` (N + 2 trailer reads with blocks
-       of 24 and 48 pages, the last read being the erased page after the
-       seal)
+     - The example of the walk across all dies is the full-size dump, with 34
+       pages in each block and the 35th trailer read erased, and an entry ends
+       at its first erased page or after its last page, in both passes.
+     - top ``large_resume_deep_blocks`` (N + 2 trailer reads with blocks of 24
+       and 48 pages, the last being the erased page after the seal, each die's
+       reads compared with the model's walk at the ports)
      - passes
    * - 60
      - A trailer read on another die of the walk's channel is commanded at
        once after a lapse, but its beats wait behind the page picked in the
        lapse. The text mentioned only the same die.
      - low
-     - Both cases are stated. The bound is unchanged, because the page's
-       own charge covers the wait.
-     - top ``large_resume_lapse_die`` (pages in blocks of four on the four
-       dies of one channel, behind four pages on another channel, so the
-       eight fetch slots fill and the walk waits. Three page reads are
-       commanded with the walk on their channel, and each time the
-       walk's next trailer read, on another die of that channel, is
-       commanded before the page's last beat and gets its beats after it.
-       The result is the model's, and pass 2 took 71,942 cycles against its
-       bound of 113,601). The same die is row 38
+     - Both cases were stated in release 1.0. With the walk across all dies the
+       dies of one channel walk side by side, so a trailer read waiting behind
+       another die's full read on its channel is the normal case, and the bound
+       charges it to the channel (Q(c)).
+     - top ``large_resume_lapse_die``, rewritten (pages in blocks of four on
+       the four dies of one channel, between blocks on two other channels). In
+       pass 2, 20 trailer reads were commanded while a full read of another die
+       of their channel was between its command and its last beat, and each got
+       its beats after that read's last beat. Pass 2 took 73,666 cycles against
+       its bound of 137,839, and the result is the model's. The same die is row
+       38
      - passes
 
 Budgets and generations
@@ -864,8 +861,10 @@ and rows 66 to 74 from a review of the rewritten specification.
      - One sweep at RESUME start links each die's entries, and an ended
        entry hands its die the next one.
      - top ``large_walk_order`` and ``measure-resume-order`` (scan list die
-       by die and shuffled)
-     - passes (``large_walk_order``), ``measure-resume-order`` not run
+       by die and shuffled). The full-size dump at 8,000 cycles took
+       5,054,084 cycles die by die and 5,056,273 shuffled, each as the model
+       predicts
+     - passes
    * - 63
      - Two passing copies of sequence number s at (9, 4) and (30, 1) give
        their verdicts in either order, or in consecutive cycles where both

@@ -70,6 +70,16 @@ reads at once, the line of m09 (the channel pop of a decoder's single read
 queue) was gone, and m09 left the table. One control row, m34, was drawn in
 its place with seed 2028 and ``draw --add --kind control --count 1``.
 
+The walk across all dies rewrote the scan sequencer and the fetch slots, and
+the lines of m02, m30 and m34 were gone, so those three rows left the table.
+Ten rows, m35 to m44, were then drawn with seed 2035 over the lines that
+changed since release 1.0 in ``psb_resume*.sv`` and ``psb_fq_read.sv``
+(``draw --add --count 10 --since 68e1252 --files 'psb_resume*.sv'
+psb_fq_read.sv``), five control and five data, and the table was committed
+before any of them ran. The ``--since`` option keeps only candidate lines
+that ``git diff`` shows as added since that revision. The table now holds
+37 rows.
+
 At the draw the test of a row is chosen by unit: the unit's own testbench
 for bchenc, bchdec and wcq, and otherwise the top-level test that exercises
 the unit most. Since a row only needs some test that kills it, each row now
@@ -144,8 +154,11 @@ With no row selected every choice gives the old text, so the copy computes
 what the design computes. With row n selected it computes what the design
 with that one line changed computes. The lines that the copy uses are listed
 in ``build/mutants/copy/mutants.txt``. The script checks that each row's
-line still holds the old text (if the file has shifted, the one other line
-holding it is used) before it builds the choice.
+line still holds the old text before it builds the choice. If the file has
+shifted, the line nearest to the row's number that holds it is used, and two
+such lines at the same distance count as the line gone. A row drawn on the
+continuation of a statement (m40, the second line of an ``assign``) places
+the whole statement behind the select, with the fault on its own line.
 
 One ``make -k`` in the copy then builds every testbench the rows need once
 and runs each of their tests with no row selected (``build/mutants/base``).
@@ -273,9 +286,9 @@ m31   top-dram_error       a data page differs from the model's
 m32   top-regs_cases       ``STATUS`` never shows the power good
 ===== ==================== ===================================================
 
-Rows m02, m21 and m30 stall the resume (the scan and the decoder's
-syndrome input), and their tests run to the
-2,000,000-cycle watchdog, which makes them the slowest rows. Rows m20 and
+Row m21 stalls the decoder's syndrome input, and rows m36 and m39 stall the
+resume walk and the read table. Their tests run to the 2,000,000-cycle
+watchdog, which makes them the slowest rows. Rows m20 and
 m24 stall the seal and the page dispatch, and ``top-dram_error`` stops when
 the dump's interrupt has not come after 400,000 cycles. Row m08 rounds the
 journal end down instead of up. ``top-all_classes`` ends its journal at 0x1A00, which is not a whole
@@ -293,86 +306,16 @@ the change cannot be seen. ``make mutant-m03-proof`` copies ``rtl/`` twice,
 applies the row to one copy with ``dv/mutants/apply_row.py`` and runs
 ``dv/mutants/m03.eqy``, which compares ``psb_resume_scan`` at its default
 parameters (8 channels, 4 dies) with the ``sat`` strategy. On the release
-RTL it proved all 1,565 partitions equivalent in 117 s. The clamp does not
-depend on either parameter.
+RTL it proved all 1,565 partitions equivalent in 117 s. Its file lists now
+also name the RAM wrappers and ``psb_resume_walk.sv``, and on the RTL of the
+walk across all dies it proved all 3,400 partitions equivalent in 464 s. The
+clamp does not depend on either parameter.
 
-Row m34 changes the head of the loop in ``psb_resume_fetch`` that picks the
-first waiting page and the first free slot, so that slot 0 is never the
-loop's pick. The runner placed only assignments and ``if`` heads behind its
-select and stopped on this loop head, so it now also places a loop's
-condition there. In ``run --ids m34`` the copy with no row selected built and
-passed ``top-resume_damage`` in 476 s, and the test passed with m34 selected
-too.
-
-The fault puts slot 0 last in the same order for both choices, the slot a
-wanted page takes and the page that is picked, so the pick order becomes 1,
-2, ..., 7, 0. The mutant therefore holds in slot s + 1 (slot 0 for s = 7)
-what the design holds in slot s. When no slot qualifies, both loops give 0,
-but then the value is not used. No port shows a slot number, so no test can
-tell the two apart, and we proved them equal instead.
-
-eqy pairs the gold and gate signals by name and proves the pairs equal, but
-no slot register of the mutant equals its namesake in the design, so the
-proof is a SymbiYosys miter (``dv/mutants/m34.sby``). ``m34_copies.py``
-writes the proof's own copies of ``psb_resume_fetch`` and ``psb_fifo``, with
-their registers brought out on extra output ports, and a third copy with the
-row applied and the module renamed ``psb_resume_fetch_m34``. The miter
-(``m34_miter.sv``) drives the design and the mutant from the same free
-inputs and asserts every output equal. It also asserts that the mutant's
-state is the design's state renumbered, where the slot registers are
-``valid_r``, ``issued_r``, ``addr_r``, ``seq_r``, ``type_r`` and ``crc_r``:
-
-==================================================================== ===================
-Design state                                                         Mutant state
-==================================================================== ===================
-slot s of each slot register                                         slot (s + 1) mod 8
-``open_slot_r`` of each decoder, each entry of ``g_lane[*].u_slots`` value plus 1, mod 8
-``open_r``, ``open_chan_r``, ``offer_r``, the FIFO pointers, counts  equal
-==================================================================== ===================
-
-No input is constrained, not even the reset. The first cycle is assumed to
-start from a related pair of states, with every register of the design free,
-including the slot contents, ``open_slot_r``, ``open_chan_r`` and the FIFO
-storage, which have no reset. The renumbering is one to one, so each start of either module has
-exactly one related start of the other, and the two give the same outputs
-for every input sequence, with or without a reset in the first cycle. The
-design's own assertions are left out (``SYNTHESIS`` is defined), because free
-inputs break the protocol they check.
-
-The proof runs in two ways on each build. The ``large`` and ``small`` tasks
-use k-induction (smtbmc with yices, depth 2), which is enough because the
-renumbering carries itself from one cycle to the next. The ``large_pdr`` and
-``small_pdr`` tasks drop the state assertion and leave ``abc pdr`` only the
-port check and the starting assumption, so it has to find an invariant of its
-own. All four passed, unbounded, in one ``make mutant-m34-proof`` on the
-release RTL, in which each decoder of ``psb_resume_fetch`` keeps the channel
-of its open page read (``open_chan_r``, compared equal in both copies), in
-about 2 minutes:
-
-============= ======== ================ ====== =========
-Task          Decoders Engine           Result Wall time
-============= ======== ================ ====== =========
-``large``     2        smtbmc yices     PASS   15 s
-``small``     1        smtbmc yices     PASS   12 s
-``large_pdr`` 2        abc pdr          PASS   62 s
-``small_pdr`` 1        abc pdr          PASS   33 s
-============= ======== ================ ====== =========
-
-On an earlier RTL of ``psb_resume_fetch``, peak memory was about 110 MB, and as a
-check of the miter we took the fault back out of the mutant copy by hand and
-kept the renumbering. A 6-step BMC of that
-setup failed at step 1 on both the state and the port assertions, and pdr on
-the small build failed at step 1 on the port assertion, so the starting
-assumption leaves room for the checks to fail. To repeat the proof,
-run ``make mutant-m34-proof``, which writes the copies to
-``build/mutants/m34/copies`` and runs the four tasks with a limit of
-``M34_TIMEOUT`` (1,200 s) each. By hand, from the top of the repository:
-
-.. code-block:: sh
-
-   python3 dv/mutants/m34_copies.py build/mutants/m34/copies
-   RTL=$PWD/rtl M34_COPIES=$PWD/build/mutants/m34/copies \
-       sby -f -d build/mutants/m34/large dv/mutants/m34.sby large
+Row m34 changed the loop head in ``psb_resume_fetch`` that picked the first
+waiting page and the first free slot, and was proved equivalent on the
+release RTL by a SymbiYosys miter with the slots renumbered. The walk across
+all dies replaced that loop with per-die slots, the row's line is gone and
+the row left the table, and its proof files went with it.
 
 Waivers
 -------

@@ -242,131 +242,169 @@ entries back through the manifest.
 Resume
 ------
 
+Walk across all dies
+~~~~~~~~~~~~~~~~~~~~
+
+Resume walks the scan list entries of every die at once, one read per die
+between command and status. The tests below record every read at the channel
+ports and check each die's reads against the model's walk, the seal copies
+one at a time, every status in by ``RESUME_DONE``, and the result registers
+and manifest against the model. Every test of the table passes in ``make
+test``.
+
+=============================== ==============================================
+Make target                     Measured
+=============================== ==============================================
+``top-large_walk_parallel``     all 64 dies with a read between command and
+                                status in one cycle of pass 1, at a read time
+                                of 2,000 cycles. Pass 1 made 204 trailer reads
+                                in 8,599 cycles
+``top-small_walk_parallel``     all 32 dies of the small build at once, 88
+                                trailer reads in pass 1
+``top-large_walk_order``        two blocks on every die, listed die by die and
+                                then shuffled. Both give the model's reads on
+                                every die, and pass 2 took 302,095 and 303,920
+                                cycles
+``top-large_stop_at_take``      a fault swept over 20 cycles at the start of
+                                the scan, 2 of them in a cycle in which a
+                                channel took one read while another die of the
+                                channel had one waiting. Every stop left no
+                                read behind, and every RESUME after it matched
+                                the model
+``top-large_copy_orders``       two passing copies of one page whose last
+                                beats came lower copy first in 6 runs and
+                                higher copy first in 3, the closest 31 cycles
+                                apart. The manifest held the lower copy every
+                                time
+``top-large_slots_throttled``   with the decoders' input throttled, all 64
+                                dies with a wanted page had a full read open
+                                at once, and with statuses held 2,000 cycles
+                                the result is the model's
+``top-large_fallback_inflight`` the fall-back's first seal copy is commanded
+                                in cycle 327,534, after the last beat of the
+                                failed pass 2 in 326,765
+``top-large_listed_twice``      a block listed twice, and a seal listed twice
+                                among failing copies. The seal check read 4
+                                different pages
+``top-large_walk_bound``        at a read time of 40 cycles pass 1 took 6,914
+                                cycles against its bound of 13,915 and pass 2
+                                578,415 against 679,757. At 8,000 cycles they
+                                took 48,746 against 61,675 and 601,975
+                                against 767,317
+=============================== ==============================================
+
 Pass 2 on both decoders
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``top-large_resume`` checks that pass 2 of the large build uses both
-decoders at once, so it is faster than one decoder, which needs 16 x 263
-cycles a full read. The test runs a first scan and a fall-back scan. The
-fall-back's preloaded older generation sits in two blocks of 16 and 5 pages.
-
-====================== ================================= =====================
-Figure                 First scan                        Fall-back scan
-====================== ================================= =====================
-Full reads in pass 2   60                                64
-Pass 2                 139,165 cycles                    191,374 cycles
-One decoder            at least 252,480 (1.81 times as   at least 269,312
-                       long)
-Decoders               each took 30 page reads and had   busy 87.4% and 60.4%
-                       one open 96.8% and 97.0% of the
-                       pass
-====================== ================================= =====================
-
-In the first scan no free decoder waited more than 5 cycles for a page on a
-free channel (the test fails past 64). The whole scan, 61 full reads, took
-182,062 cycles, against 210,992 before both decoders took page reads on
-their own.
+``top-large_resume`` fails if pass 2 takes as long as one decoder alone
+would, at 16 x 263 cycles a full read. In its first scan pass 2 read 76 pages
+in full in 171,004 cycles at the ports, where one decoder's input alone needs
+319,808 (1.87 times as long). The pass 2 of its fall-back scan read 20 pages
+in 76,816 cycles against 84,160 for one decoder.
 
 Blocks of many pages
 ~~~~~~~~~~~~~~~~~~~~
 
-``top-large_resume_deep_blocks`` resumes the large build over blocks of
-many pages, with a channel model that has no idle cycles. The result must be
-as the model predicts, and pass 2 must stay within the specification's
-bound, which is 219,481 cycles for 43 trailer reads and 41 full reads with a
-read time of 42 cycles. Pass 2 is counted at the ports, from the first pass 2
-trailer command to ``RESUME_DONE``.
+``top-large_resume_deep_blocks`` resumes a dump of 42 pages held in a few
+large blocks, with a channel model that has no idle cycles. The result must
+be as the model predicts, and pass 2 must stay within the specification's
+bound, counted at the ports.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 20 45
+   :widths: 40 25 35
 
    * - Layout of the dump of 42 pages
      - Pass 2
-     - Decoders
+     - Bound
    * - two blocks of 24 pages on two channels
-     - 153,719 cycles
-     - decoder 0 took 34 page reads and was busy 95.7% of the pass, decoder 1
-       took 7 and 19.7%
+     - 109,133 cycles
+     - 331,551 cycles
    * - one block of 48 on one die
-     - 182,120 cycles
-     - all 41 page reads on decoder 0
+     - 186,728 cycles
+     - 505,583 cycles
 
-The pages of one scan list entry sit on one die, which reads one page at a
-time. With no buffer in front of a decoder, the channel moves a page only as
-fast as that decoder takes it, so pass 2 over such a dump runs at about the
-speed of one decoder. The walk reaches pages of other dies only as the eight
-fetch slots are freed (case 37 of ``doc/design_review.rst``). The full-size
-resume below shows the same limit.
+A die reads one page at a time, so a dump held by one die runs at that die's
+pace. Spread over two dies, pass 2 took 109,133 cycles where the walk of
+release 1.0 took 153,719.
 
 Rules at the ports
 ~~~~~~~~~~~~~~~~~~
 
-Five tests of the large build check the pass 2 rules at the ports (review
-cases 55 to 58 and 60 of ``doc/design_review.rst``). Each pass 2 must stay
-within its own bound, and the verdict, open read, decoder and trailer rules
-must hold as the specification gives them.
+Five tests of the large build check the rules of review cases 55 to 58 and 60
+of ``doc/design_review.rst`` at the ports.
 
 ==================================== =========================================
 Make target                          Measured
 ==================================== =========================================
 ``top-large_fallback_bound``         a pass 2 that ends in a fall-back took
-                                     64,499 cycles against its bound of
-                                     145,444, and the fall-back's pass 46,787
-                                     against 128,129
+                                     52,631 cycles against its bound of
+                                     131,399, and the fall-back's pass 44,661
+                                     against 122,871
 ``top-large_slow_status``            with every read status held 2,000 cycles,
                                      see below
-``top-large_resume_decoder_edges``   the decoder of a trailer read matches the
-                                     page reads open three cycles before its
-                                     command in every run, including the last
-                                     cycle a read is open and the first after
-                                     it closes
+``top-large_resume_decoder_edges``   a trailer read whose beats come beside a
+                                     page's takes the decoder with nothing
+                                     bound, at the start of a page (2 reads),
+                                     at its end (3) and in the first cycle
+                                     after the trailer read before it (6)
 ``top-large_resume_read_times``      with channels reading in 42, 242 and 642
-                                     cycles, pass 2 took 141,224 cycles
-                                     against 269,881 from the largest
-``top-large_resume_lapse_die``       a trailer read on another die of the
-                                     walk's channel waits behind a page picked
-                                     in a lapse in 3 cases
+                                     cycles, pass 2 took 105,472 cycles
+                                     against 269,823 from the largest
+``top-large_resume_lapse_die``       20 trailer reads of pass 2 waited behind
+                                     a full read of another die of their
+                                     channel, and pass 2 took 73,666 cycles
+                                     against 137,839
 ==================================== =========================================
 
-With every read status held 2,000 cycles, pass 1 commands each of 6 trailer
-reads on a free die before the status of the read before it. The
-fall-back's first seal copy is commanded while a page read waits 1,889
-cycles for its status, and ``RESUME_DONE`` pulses 3 cycles after the last
-status. Each of 36 page reads that follows another on its channel is
-commanded after that read's status.
+With every read status held 2,000 cycles, pass 1 commands 40 of its 47
+trailer reads while a read of another die waits for its status. The
+fall-back's first seal copy is commanded while two page reads wait for their
+statuses, and ``RESUME_DONE`` pulses 4 cycles after the last status. Each of
+40 full reads that another read of its die follows is followed only after
+its status.
 
 Full-size resume
 ~~~~~~~~~~~~~~~~
 
 ``measure-resume-fast`` and ``measure-resume-slc`` resume the full-size dump
 of ``measure-dump`` after a power cut past its seal. The dump has 2,189
-pages, and the resume makes 2,255 trailer reads in each pass and reads 2,188
-pages in full in pass 2. The fast target uses a read time of 40 cycles, as
-in ``measure-dump``, and the SLC target 8,000 cycles (25 µs at 320 MHz, near
-an SLC page read). The result, the manifest and the counters must be as the
-model predicts, and pass 2 must stay within the specification's bound. The
-requirements set no resume time.
+pages in 66 scan list entries listed die by die, and the resume makes 2,255
+trailer reads in each pass and reads 2,188 pages in full in pass 2. The fast
+target uses a read time of 40 cycles, as in ``measure-dump``, and the SLC
+target 8,000 cycles (25 µs at 320 MHz, near an SLC page read). The result,
+the manifest and the counters must be as the model predicts, every pass must
+stay within its bound, and RESUME to ``RESUME_DONE`` must take at most
+6,400,000 cycles (20 ms).
 
 ========================= ================================ ==================================
 Figure                    Read time 40 cycles              Read time 8,000 cycles
 ========================= ================================ ==================================
-Pass 1                    257,312 cycles                   18,207,112 cycles
-Seal check                6,616 cycles                     14,576 cycles
-Pass 2                    9,280,898 cycles (29.0 ms),      43,721,930 cycles, 0.930 of its
-                          0.797 of its bound of            bound of 47,014,769
-                          11,648,489
-RESUME to ``RESUME_DONE`` 29.8 ms                          193.6 ms in all
-Decoder 0                 2,083 page reads, busy 96.9%     2,158 page reads at 60.6% busy
-Decoder 1                 105 page reads, busy 4.9%        30 page reads
+Pass 1                    45,387 cycles, 0.522 of its      291,562 cycles, 0.781 of its
+                          bound                            bound
+Seal check                6,617 cycles                     14,577 cycles
+Pass 2                    4,725,662 cycles, 0.858 of its   4,747,866 cycles, 0.782 of its
+                          bound of 5,504,669                bound of 6,069,829
+RESUME to ``RESUME_DONE`` 4,777,745 cycles (14.9 ms)       5,054,084 cycles (15.8 ms)
 ========================= ================================ ==================================
 
-At 40 cycles pass 2 takes 0.99 times one decoder's input time of 9,329,632
-cycles, so it runs at the speed of one decoder. At 8,000 cycles the flash
-reads set the pace. Both targets run outside ``make test``, on seed 33, and
-were run on the release RTL with the testbench built without coverage.
-``measure-resume-fast`` took 557 s and ``measure-resume-slc`` 2,728 s on a
-loaded machine.
+The 2,188 pages alone take 4,664,816 cycles of the two decoders' input, so at
+both read times pass 2 runs at the speed of two decoders. Release 1.0 took
+29.8 ms and 193.6 ms.
+
+``measure-resume-order`` resumes the same dump at 8,000 cycles with its scan
+list die by die, as above (5,054,084 cycles), and shuffled (5,056,273 cycles,
+pass 1 291,878 and pass 2 4,749,739), each as the model predicts.
+``measure-resume-small`` resumes the small build's full-size dump (2,048
+entries, 647 pages in 34 entries of 64 pages) on its one decoder at 8,000
+cycles. It took 3,005,093 cycles (9.4 ms), pass 1 178,531 and pass 2
+2,813,480 against their bounds of 227,899 and 3,596,081.
+
+The four targets run outside ``make test``, on seed 33, with the testbench
+built without coverage. On a machine that ran a layout beside them,
+``measure-resume-fast`` took 676 s, ``measure-resume-slc`` 560 s,
+``measure-resume-order`` 1,062 s for its two runs and ``measure-resume-small``
+151 s.
 
 Power-cut trials
 ----------------
@@ -382,11 +420,11 @@ Every page programmed before the cut is compared with the model, in trials
 with program failures too. The target is a resume that agrees with the
 model at 1,990 of 2,000 points.
 
-All 2,000 of 2,000 agreed. The trials took 616 s in three simulator runs
-(trials 0 to 665, 666 to 1,331 and 1,332 to 1,999 on seeds 40, 41 and 42),
-as ``make power-cut`` runs them by default, with the testbench built without
-coverage (``TOP_COVERAGE=0``). ``top-power_cut_short`` agrees at 50 of 50 in
-``make test``.
+All 2,000 of 2,000 agreed on the RTL of the walk across all dies. The trials
+took 884 s in three simulator runs (trials 0 to 665, 666 to 1,331 and 1,332
+to 1,999 on seeds 40, 41 and 42), as ``make power-cut`` runs them by default,
+with the testbench built without coverage (``TOP_COVERAGE=0``) and beside a
+layout. ``top-power_cut_short`` agrees at 50 of 50 in ``make test``.
 
 Of the trials, 667 were repeat dumps (322 from SEALED, 345 from IDLE). Their
 first dump was left incomplete by a failed seal in 216, by a page not placed
@@ -403,27 +441,25 @@ Trials    116      82      74     177 358
 In 2 of those trials a page was not placed before a seal that reached flash.
 
 A cut can fall in more than one place, for example in one page's transfer
-while another page programs. The cuts fell as follows. The count of the
-repeat dumps lists no cut between pages.
+while another page programs. The cuts fell as follows.
 
 =========================== ============== ============
 Where the cut fell          Ordinary dumps Repeat dumps
 =========================== ============== ============
-Data page transfer          226            54
-Journal page transfer       93             54
-Bitmap page transfer        78             59
-Tag page transfer           391            201
-Seal page transfer          208            133
-Data page program           49             11
-Journal page program        14             9
-Bitmap page program         22             17
-Tag page program            85             41
-Seal page program           49             36
+Data page transfer          229            53
+Journal page transfer       89             55
+Bitmap page transfer        80             57
+Tag page transfer           390            204
+Seal page transfer          212            137
+Data page program           45             10
+Journal page program        18             10
+Bitmap page program         20             19
+Tag page program            87             40
+Seal page program           45             32
 With a retarget pending     103            63
 Between seal copies         46             44
-Between pages               2
-Before the first page       20             9
-After the seal              208            99
+Before the first page       18             9
+After the seal              208            101
 After a seal that failed    11             3
 =========================== ============== ============
 

@@ -94,7 +94,7 @@ make coverage  # line and branch coverage, from the data make test leaves
 make formal    # SymbiYosys proofs at small sizes
 make mutants   # every mutation row, each selected in turn in one mutant copy of the RTL
 make model     # Murphi models of the wcq pipeline and the dump order (outside CI)
-make mutant-m03-proof  # eqy proof of mutation row m03 (outside CI, 2 min)
+make mutant-m03-proof  # eqy proof of mutation row m03 (outside CI, 8 min)
 make measure-dump      # full-size dump of the large build (outside CI, 2 min)
 make measure-resume    # resume of that dump at two read times (outside CI, 55 min)
 make power-cut         # 2,000 power-cut trials (outside CI, 10 min on three cores)
@@ -150,8 +150,9 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Repeat-dump chain to `MAX_PAGES`, large build](doc/results.rst#generations-and-repeat-dumps) | page table and manifest full, next repeat dump refused | resume returns generation 302 with 2,304 pages in 9.6 million cycles | `top-full_chain` |
 | [Resume walk across all dies](doc/interface.rst#walk) | every die that holds a walked entry has a read open at once in pass 1 when R is at least 8 x CHANNELS + 16 | 64 of 64 dies in the large build and 32 of 32 in the small one, at a read time of 2,000 cycles | `top-large_walk_parallel`, `top-small_walk_parallel` |
 | [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
-| [Resume of the full-size dump](doc/interface.rst#bounds) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles | 4,777,745 cycles (14.9 ms) at 40 cycles, pass 2 at 0.858 of its bound, results as the model predicts (seed 33); 8,000 cycles in the known issues | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
-| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed | `power-cut` |
+| [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,745 cycles (14.9 ms) at 40 cycles and 5,054,084 (15.8 ms) at 8,000, as the model predicts (seed 33) | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
+| [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
+| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed, on the walk across all dies | `power-cut` |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants and the DRAM lane turn at small sizes](doc/formal.rst#results) | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
@@ -206,9 +207,7 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Full-size resume at a read time of 8,000 cycles | `measure-resume-slc` ran on an earlier state of this RTL (before the stop drop, the seal copy rule for a block listed twice and `RESUME_NEWEST` at the end of pass 1) and its testbench: 5,054,124 cycles (15.8 ms) with results as the model predicts, against the target of 6,400,000. It has not finished on this RTL, and `measure-resume-order` and `measure-resume-small` have not been run |
 | Layouts of `psb_resume`, `psb_fq_small` and `psb_fq` on the walk across all dies | not laid out yet. The first runs of `psb_resume` and `psb_fq_small` were stopped by the machine's memory limit in detailed routing, and the layout table gives the release RTL's figures. `make synth` has not been run on this RTL either |
-| Review cases 36 to 43 and 54 to 60 | their tests check the rules of the walk across all dies, but the rows of `doc/design_review.rst` still describe the one-read-at-a-time rules and figures of the release, and so does the Resume section of `doc/results.rst` |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
