@@ -20,15 +20,16 @@ smaller ones stay in flops. Lint, elab and simulation never see the macros.
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.
 
-The figures below come from a ``make synth`` run on the release RTL, which
-took 15.0 minutes (Yosys 13.4 minutes on one core at a peak of 1.3 GB) beside
-two layout runs.
+The figures below come from a ``make synth`` run on the RTL of the resume
+walk across all dies, which took 23 minutes (Yosys 20.0 minutes on one core
+at a peak of 1.4 GB) beside a layout and simulations. The release RTL gave
+398,639 cells, 119 of them macros, and +358.2 ps on the same worst path.
 
 ======================== ======================== ==============================================
 Figure                   Target                   Measured
 ======================== ======================== ==============================================
-Whole large build        fits the flow, memories  398,639 cells, 119 of them macros, 150,994 µm²
-                         in macros                of which 95,689 µm² in macros
+Whole large build        fits the flow, memories  455,945 cells, 121 of them macros, 162,540 µm²
+                         in macros                of which 99,411 µm² in macros
 ======================== ======================== ==============================================
 
 The slacks are at the slow corner (WC, 0.63 V, 100 C) and 320 MHz, before
@@ -48,22 +49,28 @@ slow corner uses as it is.
      - +358.2 ps
      - ``i_pwrite`` to ``u_regs.u_log`` ``dropped_r[10]``
    * - register to register
-     - +1,051.6 ps
-     - ``u_fq.u_place`` ``table_waddr[0]`` to ``u_fq.u_place.u_die``
+     - +1,064.6 ps
+     - ``u_fq.u_place`` ``table_waddr[2]`` to ``u_fq.u_place.u_die``
        ``o_free_pages[10]``
    * - to an output
-     - +1,025.5 ps
-     - a ``u_fq.u_read`` flop to ``o_fr_tready[10]``
+     - +1,139.8 ps
+     - a ``u_fq.u_route`` flop to ``o_fw_tlast[9]``
    * - through the resume page reads
-     - +1,670.7 ps
-     - ``u_resume.u_fetch``, from ``g_lane[1].u_check`` ``o_res_valid``
-       through the verdict check to the write data of the ``u_resume.u_table``
-       manifest macro
+     - +1,764.6 ps
+     - ``u_resume.u_fetch`` ``valid_r[37]`` to the write data of the
+       ``u_resume.u_table`` manifest macro
+   * - through the resume walk
+     - +1,577.4 ps
+     - ``u_resume.u_scan.u_walk`` ``die_state_r[0][23]`` to the write data of
+       the ``u_resume.u_table`` manifest macro
+   * - through fq's read table
+     - +1,143.3 ps
+     - ``i_fr_tvalid[7]`` to ``u_fq.u_read`` ``full_tag_r[1]``
    * - through the repeat-dump chain of ckpt
-     - +1,865.7 ps
+     - +1,864.9 ps
      - ``u_ckpt.u_chain``
    * - through the repeat-dump chain of seq
-     - +2,475.0 ps
+     - +2,404.7 ps
      - ``u_seq.u_chain``
    * - through the tag stream
      - +1,949.0 ps
@@ -108,7 +115,7 @@ units out of Verilator's inlining, and ``GATE_JOBS`` (default 3) sets the
 C++ compile jobs.
 
 The target is that ``large_dump`` passes against the reference model. On
-the netlist of the ``make synth`` run above it passes: 375 entries were
+the netlist of the release RTL it passes: 375 entries were
 sealed 152,181 cycles after the line dropped, as the RTL does in
 ``top-large_dump``, and the dump of 107 pages (94 data, 2 journal, 2 bitmap,
 8 tag) and the entry status are as the model predicts. The build took
@@ -151,7 +158,8 @@ A failure names the output and the first cycles in which it was wrong.
 The target is every control output known and at its reset level from the
 first cycle after reset. On the netlist of the ``make synth`` run above, all
 18 checked outputs were known and at level in all 500 cycles, and 8 of them
-were unknown before the reset edge. The compile took 38 s and the run 44 s,
-beside two layout runs. An earlier build of this bench, run by hand with
+were unknown before the reset edge. The target took 126 s, the run 68 of
+them, beside a layout. On the release netlist the compile took 38 s and the
+run 44 s. An earlier build of this bench, run by hand with
 ``+reset_cycles=0``, failed with 16 outputs unknown in every cycle, so the
 check does see a netlist that is not reset.

@@ -24,11 +24,12 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
 report_checks -path_delay max -from [all_inputs] -format summary -digits 1
 report_checks -path_delay max -to [all_outputs] -format summary -digits 1
 
-# Worst path through each of the resume page reads, the repeat-dump chains
-# and the tag stream. Small units are flattened into their parent, so the
-# patterns follow the netlist's names and not the RTL hierarchy.
-foreach unit {u_top/u_resume/u_fetch/* u_top/u_ckpt.u_chain/* u_top/u_seq/u_chain.* \
-    u_top/u_rdma/tag_* u_top/u_rdma/u_tag_fifo.*} {
+# Worst path through each of the resume page reads, the resume walk, fq's
+# read table, the repeat-dump chains and the tag stream. Small units are
+# flattened into their parent, so the patterns follow the netlist's names and
+# not the RTL hierarchy.
+foreach unit {u_top/u_resume/u_fetch/* u_top/u_resume/u_scan/u_walk/* u_top/u_fq/u_read/* \
+    u_top/u_ckpt.u_chain/* u_top/u_seq/u_chain.* u_top/u_rdma/tag_* u_top/u_rdma/u_tag_fifo.*} {
   puts "through $unit"
   report_checks -path_delay max -through [get_cells -hierarchical $unit] -format summary -digits 1
 }
