@@ -899,18 +899,12 @@ localparam int ORDER_SLOW = 3000;
 localparam int ORDER_FAST = 600;
 localparam int ORDER_COPY_CHAN = 12;
 
-task automatic test_large_copy_orders();
+// The layout of both copy tests, the scan list and the model's result
+task automatic copy_order_setup(output scan_block_t list[$], output model_resume expected,
+                                output bit [26:0] lower, output bit [26:0] higher);
   model_dump dump;
-  model_resume expected;
   scan_block_t dies[$];
   scan_block_t blocks[$];
-  scan_block_t list[$];
-  bit [26:0] lower;
-  bit [26:0] higher;
-  int shifts[$];
-  int lower_first;
-  int higher_first;
-  int closest;
 
   default_config();
   erase_all();
@@ -933,6 +927,19 @@ task automatic test_large_copy_orders();
              ),
              expected.counter[RC_DUPLICATE]
              ));
+endtask
+
+task automatic test_large_copy_orders();
+  model_resume expected;
+  scan_block_t list[$];
+  bit [26:0] lower;
+  bit [26:0] higher;
+  int shifts[$];
+  int lower_first;
+  int higher_first;
+  int closest;
+
+  copy_order_setup(list, expected, lower, higher);
 
   for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
   flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
@@ -978,6 +985,77 @@ task automatic test_large_copy_orders();
            lower_first, higher_first, closest);
   if (lower_first == 0 || higher_first == 0)
     tb_error("the sweep did not finish the two copies in both orders");
+endtask
+
+// The copies of large_copy_orders with their last beats one cycle apart,
+// each copy first once. They hold the same data on two decoders, so their
+// verdicts come in consecutive cycles. Channel 0's read time is stepped one
+// cycle at a time over the span in which the order of the two copies turns.
+// Each step moves the offset by about two cycles, so the same cycle is not
+// sought.
+localparam int ADJACENT_FIRST = 600;
+localparam int ADJACENT_LAST = 640;
+
+// One RESUME with channel 0 at the fast read time plus shift. The result is
+// the last beat of the lower copy's first pass 2 full read minus that of the
+// higher copy, or a large value when one is missing.
+task automatic copy_order_run(scan_block_t list[$], model_resume expected, bit [26:0] lower,
+                              bit [26:0] higher, int shift, output int apart);
+  string label;
+  longint unsigned lower_done;
+  longint unsigned higher_done;
+  int first;
+  label = $sformatf("copy orders, channel 0 read time %0d", ORDER_FAST + shift);
+  flash_chan_read_time[0] = ORDER_FAST + shift;
+  walk_resume(list, label, expected);
+
+  lower_done = 0;
+  higher_done = 0;
+  first = (walk_first.size() > 2) ? walk_first[2] : walk_reads.size();
+  for (int index = first; index < walk_reads.size(); index++) begin
+    if (!walk_reads[index].full) continue;
+    if (walk_reads[index].addr == lower && lower_done == 0)
+      lower_done = walk_reads[index].last_beat;
+    if (walk_reads[index].addr == higher && higher_done == 0)
+      higher_done = walk_reads[index].last_beat;
+  end
+  apart = 1000000;
+  if (lower_done == 0 || higher_done == 0) begin
+    tb_error($sformatf("%s: a full read of a copy of page 0 is missing in pass 2", label));
+    return;
+  end
+  apart = int'(lower_done) - int'(higher_done);
+  $display("%s: last beat of the lower copy in cycle %0d, of the higher copy in %0d", label,
+           lower_done, higher_done);
+endtask
+
+task automatic test_large_copy_adjacent();
+  model_resume expected;
+  scan_block_t list[$];
+  bit [26:0] lower;
+  bit [26:0] higher;
+  int found[int];
+  int apart;
+
+  copy_order_setup(list, expected, lower, higher);
+  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
+  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
+  walk_restart(list);
+  for (int read_time = ADJACENT_FIRST; read_time <= ADJACENT_LAST && found.num() < 2;
+       read_time++) begin
+    copy_order_run(list, expected, lower, higher, read_time - ORDER_FAST, apart);
+    if (apart == -1 || apart == 1) found[apart] = 1;
+  end
+  flash_chan_read_time.delete();
+  $display("copy adjacent: %0d of the offsets -1 and 1 reached", found.num());
+  for (int offset = -1; offset <= 1; offset += 2)
+    if (!found.exists(offset))
+      tb_error($sformatf(
+               "no read time from %0d to %0d put the lower copy's last beat %0d cycles after the higher copy's",
+               ADJACENT_FIRST,
+               ADJACENT_LAST,
+               offset
+               ));
 endtask
 
 // Read time 40 with the decoders' input throttled at the ports: read beats

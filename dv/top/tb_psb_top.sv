@@ -714,6 +714,7 @@ module tb_psb_top;
       "large_walk_order",
       "large_stop_at_take",
       "large_copy_orders",
+      "large_copy_adjacent",
       "large_slots_throttled",
       "large_fallback_inflight",
       "large_listed_twice",
@@ -847,6 +848,7 @@ module tb_psb_top;
   `PSB_TEST(large_walk_order)
   `PSB_TEST(large_stop_at_take)
   `PSB_TEST(large_copy_orders)
+  `PSB_TEST(large_copy_adjacent)
   `PSB_TEST(large_slots_throttled)
   `PSB_TEST(large_fallback_inflight)
   `PSB_TEST(large_listed_twice)

@@ -446,7 +446,7 @@ top-budget_journal_issue: $(TOP_BUILD)/small/Vtb_psb_top
 # copy orders, throttled decoders, fall-back, blocks listed twice and the
 # pass bounds
 TOP_WALK_TESTS := large_walk_parallel large_walk_order large_stop_at_take large_copy_orders \
-	large_slots_throttled large_fallback_inflight large_listed_twice large_walk_bound
+	large_copy_adjacent large_slots_throttled large_fallback_inflight large_listed_twice large_walk_bound
 TOP_TESTS += $(addprefix top-,$(TOP_WALK_TESTS)) top-small_walk_parallel
 .PHONY: $(addprefix top-,$(TOP_WALK_TESTS)) top-small_walk_parallel
 
@@ -461,6 +461,9 @@ top-large_stop_at_take: $(TOP_BUILD)/large/Vtb_psb_top
 
 top-large_copy_orders: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_copy_orders,large,94,+timeout=4000000)
+
+top-large_copy_adjacent: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_copy_adjacent,large,100,+timeout=8000000)
 
 top-large_slots_throttled: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_slots_throttled,large,95,+timeout=4000000)
