@@ -91,19 +91,31 @@ Result
 ------
 
 The figures come from the ``make coverage`` stage of a clean-clone
-``.ci/run`` on the release RTL, with an empty HOME and eight jobs:
+``.ci/run`` on the RTL of the resume walk across all dies, with an empty HOME
+and eight jobs:
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.3%    4,003 of 4,031
-Branches     at least 90%   98.4%    1,333 of 1,354
-Cover props  listed only    13 of 13 each hit at least 20 times
+Lines        at least 90%   99.3%    4,148 of 4,176
+Branches     at least 90%   98.6%    1,402 of 1,422
+Cover props  listed only    18 of 23 see below
 ============ ============== ======== ===========
 
-Every one of the 75 test targets that ``make test`` requires to pass did so,
-and ``make coverage`` merged their 77 files in 3 s. ``make coverage`` writes
-the uncovered lines and branches to ``build/cov/uncovered.txt``.
+``make coverage`` merged 86 simulator runs of 84 test targets in 4 s, and
+writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
+
+Five cover properties of the resume were never hit. Two passing copies of one
+page never gave their verdicts together or in consecutive cycles
+(``c_page_verdicts_same_seq`` in ``psb_resume`` and
+``c_same_seq_back_to_back`` in ``psb_resume_fetch``), a trailer verdict and a
+page verdict were never taken in the same cycle
+(``c_scan_and_fetch_verdicts``), no stop met a wanted page whose full read
+was not yet commanded (``c_dropped_want``), and no seal copy arrived below a
+kept copy of the same page (``c_same_page_lower`` in ``psb_resume_newest``).
+The last one cannot happen at the top level, because a die reads its entries
+in list order, so the second copy of a page always sits higher. The README
+lists the others among the known issues.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
@@ -126,10 +138,8 @@ The uncovered code that is left shows where the top-level tests are thin:
   program on a die that is already refilling (line 161), or makes a refill
   fetch wait because a window access holds the block list RAM in the same
   cycle (line 171).
-* In ``psb_fq_place``, no top-level test makes a retarget wait in
-  ``D_READ`` because a completion reads the job table in the same cycle
-  (line 328), or makes the die picked in ``D_PICK`` fail the final check in
-  ``D_WRITE`` (line 374).
+* In ``psb_fq_place``, no top-level test makes the die picked in
+  ``D_PICK`` fail the final check in ``D_WRITE`` (line 374).
 * In ``psb_rdma_lane``, the arm for a word that the valid length of a job
   cuts in the middle (lines 296 and 297) is not reached. Journal pages are
   planned in 1 KiB units, the write check keeps the bitmap length a
@@ -140,9 +150,7 @@ The uncovered code that is left shows where the top-level tests are thin:
   named values.
 * In ``psb_seq``, the ``default`` item of the command case (line 448) is
   not reached, because ``psb_regs`` refuses a command code above
-  ``CMD_RESUME``. The ``default`` item of the DRAIN step case (line 347) is
-  not reached either, because DRAIN is entered at ``STEP_WALK`` and only
-  moves on through the two named steps after it. No top-level test makes
+  ``CMD_RESUME``. No top-level test makes
   the sequencer wait in ``STEP_QUIESCE_IDLE`` for the fence, the wcq or a
   pending checkpoint command (line 302), or wait in ``STEP_DRAIN_END`` for
   the previous checkpoint command to be taken (line 331).
@@ -152,7 +160,7 @@ The uncovered code that is left shows where the top-level tests are thin:
   saturating arm in their 16-bit counters, and no top-level test counts up
   to 65,535.
 * The early returns of ``pool_value_ok`` in ``psb_regs`` (lines 167 and
-  168) and of ``pages_below`` in ``psb_resume_check`` (lines 118 and 119)
+  168) and of ``pages_below`` in ``psb_resume_check`` (lines 103 and 104)
   are counted as never taken, but they do run. Every block list write from
   the testbench passes line 167, and in the merged data the body of each
   function is entered more often than the ``else`` of its first ``if`` is
@@ -160,14 +168,15 @@ The uncovered code that is left shows where the top-level tests are thin:
   are the only ``if ... return`` statements in the RTL, and Verilator
   5.052 records no hit for any of them.
 * In ``psb_resume_check``, no top-level test reads a seal copy whose link
-  count is zero or above the number of chain links (line 397), or whose
-  links break the chain rules (line 400).
-* In ``psb_resume_scan``, no top-level test ends pass 1 without a valid
-  generation (lines 287 to 289), makes the scan wait for the list grant
-  (line 313) or gives pass 1 a trailer that decodes but fails its header
-  check (lines 347 and 348). The clamp of ``PAGES_PER_BLOCK`` to 512 pages
-  (line 502) is not reached, because the write check already refuses a
-  larger value.
+  count is zero or above the number of chain links (line 344), or whose
+  links break the chain rules (line 347).
+* In ``psb_resume_scan``, no top-level test gives pass 1 a trailer that
+  decodes but fails its header check or is out of range (lines 324 and 325),
+  or ends pass 1 without a valid generation (lines 333 to 335). The clamp
+  of ``PAGES_PER_BLOCK`` to 512 pages (line 492) is not reached, because the
+  write check already refuses a larger value. In ``psb_resume_walk`` the
+  ``default`` item of the verdict state case (line 328) is not reached, since
+  the state has three named values that cycle in order.
 * In ``psb_wcq``, no top-level test has the insert and the flush buffer
   holding a request at the same time, so the age order between them (lines
   291 to 296) is never set. The ``default`` item of the flush operation

@@ -873,7 +873,12 @@ and rows 66 to 74 from a review of the rewritten specification.
      - The page table keeps the scan position of its copy, and every update
        goes through one read-modify-write path, one verdict at a time, that
        keeps the lower position.
-     - top ``large_copy_orders`` (both orders and consecutive cycles)
+     - top ``large_copy_orders`` (both orders, the manifest holding the
+       lower copy every time) and ``large_copy_adjacent`` (last beats of the
+       two copies one cycle apart, each copy first once, at channel 0 read
+       times of 619 and 620 cycles). Verdicts in the same cycle are not
+       reached, because each cycle of read time moves the offset by about
+       two (README, known issues)
      - passes
    * - 64
      - At a read time of 40 cycles, with every slot held and both decoders

@@ -199,10 +199,10 @@ Results
 -------
 
 The figures come from the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the release RTL, with two jobs on two cores. It took 898 s,
-the two top-level copies included. All 26 rows that run were killed, m03
-and m34 are equivalent and m28 and m33 are waived. Row m09 left the table
-when its line was removed from the RTL, and m34 was drawn in its place.
+``.ci/run`` on the RTL of the resume walk across all dies, with eight jobs on
+eight cores beside a layout. It took 862 s, the two top-level copies
+included. All 34 rows that run were killed, m03 is equivalent and m28 and
+m33 are waived.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,
@@ -219,30 +219,27 @@ one line changed) the reads after the stalls went 0 0 0 0 0 0 0 0 1 1 ...,
 and the test failed on all three stalls. It passed on the design, with 16
 alternating reads after each stall, so it is m12's test now.
 
-In the table, ``Line`` is the line the row was drawn on. Where edits above
-it have moved the text, the script finds the one line that holds it (m11 is
-at line 209 of ``psb_fq_read.sv`` and m34 at line 123 of
-``psb_resume_fetch.sv`` in the release RTL).
+In the table, ``Line`` is where the row's text is now. The line of the
+draw, which the edits above it have moved, is in ``dv/mutants/mutants.tsv``.
 
 ===== ======= ======================== ===== ======== ==================== ===================
 Row   Unit    File                     Line  Kind     Test                 Result
 ===== ======= ======================== ===== ======== ==================== ===================
 m01   wcq     psb_wcq.sv               206   control  top-dram_error       killed
-m02   resume  psb_resume_scan.sv       375   data     top-resume_basic     killed
-m03   resume  psb_resume_scan.sv       501   data     top-resume_damage    equivalent (eqy)
+m03   resume  psb_resume_scan.sv       451   data     top-resume_damage    equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            96    data     top-one_channel      killed
 m08   ckpt    psb_ckpt_journal.sv      275   data     top-all_classes      killed
 m10   fq      psb_fq_pool.sv           188   data     top-regs_cases       killed
-m11   fq      psb_fq_read.sv           198   data     top-regs_cases       killed
+m11   fq      psb_fq_read.sv           253   data     top-regs_cases       killed
 m12   rdma    psb_rdma.sv              425   data     top-large_read_turns killed
 m13   regs    psb_regs_cfg.sv          293   data     top-regs_cases       killed
-m14   resume  psb_resume_table.sv      320   data     top-regs_cases       killed
+m14   resume  psb_resume_table.sv      334   data     top-regs_cases       killed
 m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
-m16   fq      psb_fq.sv                356   control  top-dram_error       killed
+m16   fq      psb_fq.sv                350   control  top-dram_error       killed
 m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
-m19   resume  psb_resume_table.sv      135   control  top-regs_cases       killed
+m19   resume  psb_resume_table.sv      139   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
@@ -252,11 +249,19 @@ m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       kille
 m26   regs    psb_regs.sv              512   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
 m29   regs    psb_regs_event.sv        89    control  top-regs_cases       killed
-m30   resume  psb_resume_scan.sv       388   control  top-resume_no_dump   killed
 m31   rdma    psb_rdma.sv              464   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-regs_cases       killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
-m34   resume  psb_resume_fetch.sv      121   control  top-resume_damage    equivalent (sby)
+m35   resume  psb_resume_newest.sv     113   control  top-resume_damage    killed
+m36   resume  psb_resume_scan.sv       203   data     top-resume_damage    killed
+m37   resume  psb_resume_walk.sv       455   control  top-resume_damage    killed
+m38   resume  psb_resume_fetch.sv      182   data     top-resume_damage    killed
+m39   fq      psb_fq_read.sv           340   data     top-resume_damage    killed
+m40   fq      psb_fq_read.sv           217   data     top-resume_damage    killed
+m41   fq      psb_fq_read.sv           215   data     top-resume_damage    killed
+m42   resume  psb_resume_walk.sv       422   control  top-resume_damage    killed
+m43   resume  psb_resume_scan.sv       342   control  top-resume_damage    killed
+m44   fq      psb_fq_read.sv           382   control  top-resume_damage    killed
 ===== ======= ======================== ===== ======== ==================== ===================
 
 With their tests of the table, most rows die on an assertion or a testbench
@@ -284,6 +289,16 @@ m26   top-regs_cases       the RELEASE command stays busy
 m29   top-regs_cases       ``a_irq_bits_sourced`` in ``psb_regs_event``
 m31   top-dram_error       a data page differs from the model's
 m32   top-regs_cases       ``STATUS`` never shows the power good
+m35   top-resume_damage    the result registers differ from the model's
+m36   top-resume_damage    the 2,000,000-cycle watchdog
+m37   top-resume_damage    ``a_bounds`` in ``psb_resume_walk``
+m38   top-resume_damage    ``a_found_bound`` in ``psb_resume_scan``
+m39   top-resume_damage    the 2,000,000-cycle watchdog
+m40   top-resume_damage    ``a_command_die_free`` in ``psb_fq_read``
+m41   top-resume_damage    ``a_command_die_free`` in ``psb_fq_read``
+m42   top-resume_damage    ``a_order`` in ``psb_resume_walk``
+m43   top-resume_damage    ``a_pass2_settled`` in ``psb_resume_scan``
+m44   top-resume_damage    ``a_kind_owner`` in ``psb_fq_read``
 ===== ==================== ===================================================
 
 Row m21 stalls the decoder's syndrome input, and rows m36 and m39 stall the

@@ -235,7 +235,8 @@ the room rule. G, G + 1 and G + 2 were sealed 2,865,121, 311,347 and 189,170
 cycles after their line drops, with three links. After one more journal page
 written in IDLE, the next fault logs ``REPEAT_REFUSED`` once and programs
 nothing, and the ``DUMP_`` registers keep G + 2. Resume returns generation
-302 with 2,304 pages in 9.6 million cycles. It matches the model's status,
+302 with 2,304 pages in 4,786,332 cycles on the walk across all dies (9.6
+million on the release RTL). It matches the model's status,
 counters and all 2,306 manifest words read, and reads all 8,188 persisted
 entries back through the manifest.
 
@@ -276,6 +277,9 @@ Make target                     Measured
                                 higher copy first in 3, the closest 31 cycles
                                 apart. The manifest held the lower copy every
                                 time
+``top-large_copy_adjacent``     the same two copies with their last beats one
+                                cycle apart, each copy first once, at channel
+                                0 read times of 619 and 620 cycles
 ``top-large_slots_throttled``   with the decoders' input throttled, all 64
                                 dies with a wanted page had a full read open
                                 at once, and with statuses held 2,000 cycles
@@ -489,31 +493,31 @@ CI time
 -------
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
-minutes on two cores and 30 minutes on eight. Both runs below were on the
-release RTL. The eight-core run had the machine to itself apart from one
-simulation of ``measure-resume-slc``. The two-core run (``taskset -c 0,1``,
-two jobs) shared the machine with a layout run and the other measurements on
-the remaining six cores, and it was made on the testbench before the last
-three ``order_cases`` dumps were added (about 10 s of simulation).
+minutes on two cores and 30 minutes on eight. The one run on the RTL of the
+walk across all dies used eight jobs while a layout of ``psb_resume`` filled
+the machine's memory and ran in swap, so its times are not figures against
+the target. No run on two cores was made on this RTL. The release RTL's runs
+are given beside it. The release's eight-core run had the machine to itself
+apart from one simulation, and its two-core run (``taskset -c 0,1``, two
+jobs) shared the machine with a layout run on the remaining six cores.
 
-=============== ================= ===================
-Stage           Two cores         Eight cores
-=============== ================= ===================
-lint and elab   39 s              25 s
-test            2,347 s           1,060 s
-coverage        2 s               3 s
-formal          118 s             71 s
-mutants         898 s             272 s
-total           56 min 45 s       23 min 53 s
-=============== ================= ===================
+=============== ================= ================== ==================
+Stage           Release, two      Release, eight     Walk, eight cores
+                cores             cores              beside a layout
+=============== ================= ================== ==================
+lint and elab   39 s              25 s               28 s
+test            2,347 s           1,060 s            1,543 s
+coverage        2 s               3 s                4 s
+formal          118 s             71 s               87 s
+mutants         898 s             272 s              862 s
+total           56 min 45 s       23 min 53 s        42 min 6 s
+=============== ================= ================== ==================
 
-The totals include the tool checks and the galois install. The eight-core run
-used 5,897 CPU seconds in its stages. Both runs gave lines 99.3%, 13 of 13
-cover properties hit, and 26 mutants killed, 2 equivalent and 2 waived.
-Branches were 98.3% on two cores and 98.4% on eight, where the added
-``order_cases`` dumps reach two more branch arms. The figures of
-``doc/coverage.rst`` come from the eight-core run and those of
-``doc/mutants.rst`` from the two-core run.
+The totals include the tool checks and the galois install. The run on the
+walk used 11,086 CPU seconds in its stages, against 5,897 for the release's
+eight-core run, and gave the figures of ``doc/coverage.rst`` and
+``doc/mutants.rst``. It predates ``top-large_copy_adjacent``, which adds
+about 130 s of simulation.
 
 Other results
 -------------
