@@ -898,6 +898,7 @@ endtask
 localparam int ORDER_SLOW = 3000;
 localparam int ORDER_FAST = 600;
 localparam int ORDER_COPY_CHAN = 12;
+localparam int ORDER_MISSING = 1000000;
 
 // The layout of both copy tests, the scan list and the model's result
 task automatic copy_order_setup(output scan_block_t list[$], output model_resume expected,
@@ -929,76 +930,9 @@ task automatic copy_order_setup(output scan_block_t list[$], output model_resume
              ));
 endtask
 
-task automatic test_large_copy_orders();
-  model_resume expected;
-  scan_block_t list[$];
-  bit [26:0] lower;
-  bit [26:0] higher;
-  int shifts[$];
-  int lower_first;
-  int higher_first;
-  int closest;
-
-  copy_order_setup(list, expected, lower, higher);
-
-  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
-  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
-  walk_restart(list);
-  shifts = '{-400, -3, -2, -1, 0, 1, 2, 3, 400};
-  lower_first = 0;
-  higher_first = 0;
-  closest = -1;
-  foreach (shifts[run]) begin
-    string label;
-    longint unsigned lower_done;
-    longint unsigned higher_done;
-    int first;
-    label = $sformatf("copy orders, channel 0 read time %0d", ORDER_FAST + shifts[run]);
-    flash_chan_read_time[0] = ORDER_FAST + shifts[run];
-    walk_resume(list, label, expected);
-
-    // first full read of each copy in pass 2
-    lower_done = 0;
-    higher_done = 0;
-    first = (walk_first.size() > 2) ? walk_first[2] : walk_reads.size();
-    for (int index = first; index < walk_reads.size(); index++) begin
-      if (!walk_reads[index].full) continue;
-      if (walk_reads[index].addr == lower && lower_done == 0)
-        lower_done = walk_reads[index].last_beat;
-      if (walk_reads[index].addr == higher && higher_done == 0)
-        higher_done = walk_reads[index].last_beat;
-    end
-    if (lower_done == 0 || higher_done == 0) begin
-      tb_error($sformatf("%s: a full read of a copy of page 0 is missing in pass 2", label));
-      continue;
-    end
-    $display("%s: last beat of the lower copy in cycle %0d, of the higher copy in %0d", label,
-             lower_done, higher_done);
-    if (lower_done < higher_done) lower_first++;
-    if (higher_done < lower_done) higher_first++;
-    if (closest < 0 || (lower_done > higher_done ? lower_done - higher_done :
-        higher_done - lower_done) < closest)
-      closest = int'(lower_done > higher_done ? lower_done - higher_done : higher_done - lower_done);
-  end
-  flash_chan_read_time.delete();
-  $display("copy orders: lower copy first in %0d runs, higher copy first in %0d, closest %0d cycles apart",
-           lower_first, higher_first, closest);
-  if (lower_first == 0 || higher_first == 0)
-    tb_error("the sweep did not finish the two copies in both orders");
-endtask
-
-// The copies of large_copy_orders with their last beats one cycle apart,
-// each copy first once. They hold the same data on two decoders, so their
-// verdicts come in consecutive cycles. Channel 0's read time is stepped one
-// cycle at a time over the span in which the order of the two copies turns.
-// Each step moves the offset by about two cycles, so the same cycle is not
-// sought.
-localparam int ADJACENT_FIRST = 600;
-localparam int ADJACENT_LAST = 640;
-
 // One RESUME with channel 0 at the fast read time plus shift. The result is
 // the last beat of the lower copy's first pass 2 full read minus that of the
-// higher copy, or a large value when one is missing.
+// higher copy, or ORDER_MISSING when one is missing.
 task automatic copy_order_run(scan_block_t list[$], model_resume expected, bit [26:0] lower,
                               bit [26:0] higher, int shift, output int apart);
   string label;
@@ -1019,7 +953,7 @@ task automatic copy_order_run(scan_block_t list[$], model_resume expected, bit [
     if (walk_reads[index].addr == higher && higher_done == 0)
       higher_done = walk_reads[index].last_beat;
   end
-  apart = 1000000;
+  apart = ORDER_MISSING;
   if (lower_done == 0 || higher_done == 0) begin
     tb_error($sformatf("%s: a full read of a copy of page 0 is missing in pass 2", label));
     return;
@@ -1028,6 +962,49 @@ task automatic copy_order_run(scan_block_t list[$], model_resume expected, bit [
   $display("%s: last beat of the lower copy in cycle %0d, of the higher copy in %0d", label,
            lower_done, higher_done);
 endtask
+
+task automatic test_large_copy_orders();
+  model_resume expected;
+  scan_block_t list[$];
+  bit [26:0] lower;
+  bit [26:0] higher;
+  int shifts[$];
+  int lower_first;
+  int higher_first;
+  int closest;
+
+  copy_order_setup(list, expected, lower, higher);
+
+  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
+  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
+  walk_restart(list);
+  shifts = '{-400, -3, -2, -1, 0, 1, 2, 3, 400};
+  lower_first = 0;
+  higher_first = 0;
+  closest = -1;
+  foreach (shifts[run]) begin
+    int apart;
+    copy_order_run(list, expected, lower, higher, shifts[run], apart);
+    if (apart == ORDER_MISSING) continue;
+    if (apart < 0) lower_first++;
+    if (apart > 0) higher_first++;
+    if (closest < 0 || (apart < 0 ? -apart : apart) < closest) closest = apart < 0 ? -apart : apart;
+  end
+  flash_chan_read_time.delete();
+  $display("copy orders: lower copy first in %0d runs, higher copy first in %0d, closest %0d cycles apart",
+           lower_first, higher_first, closest);
+  if (lower_first == 0 || higher_first == 0)
+    tb_error("the sweep did not finish the two copies in both orders");
+endtask
+
+// The copies of large_copy_orders with their last beats one cycle apart,
+// each copy first once. They hold the same data on two decoders, so their
+// verdicts come in consecutive cycles. Channel 0's read time is stepped one
+// cycle at a time over the span in which the order of the two copies turns.
+// Each step moves the offset by about two cycles, so the same cycle is not
+// sought.
+localparam int ADJACENT_FIRST = 600;
+localparam int ADJACENT_LAST = 640;
 
 task automatic test_large_copy_adjacent();
   model_resume expected;
