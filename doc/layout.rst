@@ -447,6 +447,22 @@ figures of global routing, whose spread at BC (135 ps) was wider than that of
 the routed tree (87 ps), BC hold misses by 45.6 ps, which does not decide. The
 run took 40 minutes in all at a peak of 17.0 GB.
 
+The walk across all dies adds ``psb_resume_walk``, with its link RAM as a
+seventeenth macro, and the block grows to 83,083 cells after synthesis. We
+lay it out whole at its large-build parameters with the settings of the third
+run above, which gives the figures of the table. Clock tree synthesis found
+716 endpoints short of hold and took 3,166 hold buffers, with the 20 ps
+margin not met everywhere, and global routing found 324 more and took 462,
+with no overflow. The detailed router grew to 24.3 GB on six threads in its
+first pass and was killed by the machine's memory limit, so the second run
+went on from global routing on three threads with swap added to the machine.
+It went from 23,254 violations after the first pass to 3,450, 2,007, 32 and
+then none, in 2 hours 25 minutes at a peak of 24.2 GB. The block passes. At
+its own routed tree (172.9 to 295.2 ps at BC, 273.5 to 424.0 ps at WC) every
+slack is positive, the worst being +14.1 ps of BC hold. Against the figures
+of global routing, WC setup has +8.3 ps and BC hold misses by 46.6 ps, which
+does not decide.
+
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
 

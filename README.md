@@ -7,11 +7,13 @@ the channels, and seals a generation-numbered checkpoint. At the next power-up
 it scans the dump, picks the newest complete generation and hands firmware a
 manifest.
 
-This is release 1.0 with the resume walk across all dies added after it. The
-measured results, the layout table and the CI times below come from runs on
-the release RTL, each named by its make target, except the resume rows, which
-come from runs on the walk across all dies. The layout rows of `psb_resume`
-and `psb_fq` are those of the release RTL (see the known issues).
+This is release 1.0 with the resume walk across all dies added after it.
+Every make test target named below passes on this RTL. The figures of the
+resume, power-cut, coverage, mutation, formal, synthesis and all-X rows were
+printed on this RTL, and the others on the release RTL, whose dump path this
+change leaves as it was. The layout row of `psb_resume` comes from this RTL, and
+the other layout rows and the netlist run of `large_dump` are those of the
+release RTL (see the known issues).
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -147,7 +149,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Budgets in a repeat dump or before the first journal page](doc/results.rst#repeat-dumps-and-early-journal-budgets) | outcomes the specification fixes, predicted by the model | a DRAIN budget of 200,000 cycles in a repeat dump times out in cycle 200,001 | `top-budget_repeat_drain`, `top-budget_journal_early` |
 | [JOURNAL budgets during a journal page read or at its issue](doc/results.rst#journal-reads) | seal, truncation mark, event log and resume as the model predicts | on the small build the seal holds 9 of 16 journal pages, marked truncated | `top-budget_journal_read` and two more |
 | [Repeat dumps at the top of the generation range](doc/results.rst#generations-and-repeat-dumps) | no generation wraps, seal and resume match the model | one repeat dump at 0xFFFFFFFF, then `REPEAT_REFUSED` | `top-generation_wrap` |
-| [Repeat-dump chain to `MAX_PAGES`, large build](doc/results.rst#generations-and-repeat-dumps) | page table and manifest full, next repeat dump refused | resume returns generation 302 with 2,304 pages in 9.6 million cycles | `top-full_chain` |
+| [Repeat-dump chain to `MAX_PAGES`, large build](doc/results.rst#generations-and-repeat-dumps) | page table and manifest full, next repeat dump refused | resume returns generation 302 with 2,304 pages in 4.8 million cycles | `top-full_chain` |
 | [Resume walk across all dies](doc/interface.rst#walk) | every die that holds a walked entry has a read open at once in pass 1 when R is at least 8 x CHANNELS + 16 | 64 of 64 dies in the large build and 32 of 32 in the small one, at a read time of 2,000 cycles | `top-large_walk_parallel`, `top-small_walk_parallel` |
 | [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
 | [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,745 cycles (14.9 ms) at 40 cycles and 5,054,084 (15.8 ms) at 8,000, as the model predicts (seed 33) | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
@@ -155,15 +157,15 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed, on the walk across all dies | `power-cut` |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
-| [Fence, lists and seal invariants and the DRAM lane turn at small sizes](doc/formal.rst#results) | proved | 5 full k-induction proofs, 1 bounded check (depth 8) and 4 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.4% | `make coverage` |
-| [Mutation check, 37 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | not run on this table: rows m02, m30 and m34 left with their lines, and m35 to m44 were drawn over the resume walk and the read table | `mutants`, `mutant-m03-proof` (outside CI) |
+| [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.6%, 18 of 23 cover properties hit | `make coverage` |
+| [Mutation check, 37 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 34 killed, m03 proved equivalent, 2 waived. Rows m35 to m44 were drawn over the resume walk and the read table | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
-| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 398,639 cells, 119 of them macros | `make synth` (outside CI) |
+| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 455,945 cells, 121 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
-| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
+| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the release netlist, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 56 min 45 s on two cores, 23 min 53 s on eight | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 42 min 6 s on eight cores beside a layout that filled the machine's memory, so not a figure against the target (see the known issues). The release RTL took 56 min 45 s on two cores and 23 min 53 s on eight | `.ci/run` |
 
 ## Layout
 
@@ -191,7 +193,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 45,306 | 14, and the two blocks above | 65,000 | 39% at the start | | | | | | | | not routed, stopped in clock tree synthesis with hold 21.0 ps short |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 42,906 | 12 | 21,273 | 45% | +356.6 | +83.8 | +532.3 | -23.6 | +14.1 | 0 | 0 | pass |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 37,869 | 35,653 | 15 | 29,963 | 42% | +203.8 | +67.5 | +459.1 | -45.6 | +35.5 | 0 | 0 | pass |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | not read off this run | 83,083 | 17 | 54,609 | 41% | +8.3 | +63.7 | +175.1 | -46.6 | +14.1 | 0 | 0 | pass, on the walk across all dies |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | pass |
@@ -207,7 +209,9 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layouts of `psb_resume`, `psb_fq_small` and `psb_fq` on the walk across all dies | not laid out yet. The first runs of `psb_resume` and `psb_fq_small` were stopped by the machine's memory limit in detailed routing, and the layout table gives the release RTL's figures. `make synth` has not been run on this RTL either |
+| Layouts of `psb_fq_small` and `psb_fq` on the walk across all dies | not run on this RTL, so their rows are the release RTL's. `psb_resume` is laid out on this RTL and passes, but only with swap added to the machine, since its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads (`doc/layout.rst`) |
+| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), a stop with a wanted page not yet commanded (`c_dropped_want`), and a second verdict of one page right behind the first (`c_same_seq_back_to_back`), which `top-large_copy_adjacent` aims at with last beats one cycle apart but which the coverage run predates. `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
+| CI time on this RTL | the only clean-clone `.ci/run` on this RTL shared the machine with a layout in swap and took 42 min 6 s on eight cores (test stage 1,543 s against 1,060 s on the release RTL). No run on a quiet machine or on two cores was made, so the targets of 30 and 90 minutes are unmeasured here |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
