@@ -900,7 +900,8 @@ localparam int ORDER_FAST = 600;
 localparam int ORDER_COPY_CHAN = 12;
 localparam int ORDER_MISSING = 1000000;
 
-// The layout of both copy tests, the scan list and the model's result
+// The layout of both copy tests, the scan list, the model's result and the
+// read times, with the design restarted for the first RESUME
 task automatic copy_order_setup(output scan_block_t list[$], output model_resume expected,
                                 output bit [26:0] lower, output bit [26:0] higher);
   model_dump dump;
@@ -928,6 +929,10 @@ task automatic copy_order_setup(output scan_block_t list[$], output model_resume
              ),
              expected.counter[RC_DUPLICATE]
              ));
+
+  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
+  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
+  walk_restart(list);
 endtask
 
 // One RESUME with channel 0 at the fast read time plus shift. The result is
@@ -974,10 +979,6 @@ task automatic test_large_copy_orders();
   int closest;
 
   copy_order_setup(list, expected, lower, higher);
-
-  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
-  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
-  walk_restart(list);
   shifts = '{-400, -3, -2, -1, 0, 1, 2, 3, 400};
   lower_first = 0;
   higher_first = 0;
@@ -1015,9 +1016,6 @@ task automatic test_large_copy_adjacent();
   int apart;
 
   copy_order_setup(list, expected, lower, higher);
-  for (int chan = 0; chan < CHANNELS; chan++) flash_chan_read_time[chan] = ORDER_SLOW;
-  flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST;
-  walk_restart(list);
   for (int read_time = ADJACENT_FIRST; read_time <= ADJACENT_LAST && found.num() < 2;
        read_time++) begin
     copy_order_run(list, expected, lower, higher, read_time - ORDER_FAST, apart);
