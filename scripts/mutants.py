@@ -331,9 +331,10 @@ def make(copy, build, targets, timeout, extra=()):
     env = {k: v for k, v in os.environ.items()
            if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     # The copies build the top without coverage, which only the tests of the
-    # design need.
+    # design need, and with the tests' own code unoptimized, because the rows'
+    # tests are short and the compile is not.
     command = ["make", "-C", str(copy), f"RTL={copy / 'rtl'}", f"BUILD={build}",
-               "TOP_COVERAGE=0", *extra, *targets]
+               "TOP_COVERAGE=0", "TOP_TEST_OPT=0", *extra, *targets]
     build.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with open(build / "make.log", "w") as log:

@@ -11,6 +11,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
 	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh dv/top/top.mk \
+	dv/top/cold_tests.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps -Idv/top -Idv/model -y $(RTL)
@@ -60,17 +61,21 @@ $(TOP_BUILD)/model/Vtb_psb_model: $(TOP_MODEL) $(TOP_MODEL_INC) dv/top/tb_psb_mo
 # Both builds carry line and user coverage, so that one run of each test
 # serves make test and make coverage. TOP_COVERAGE=0 leaves it out (the
 # mutant copies). The flags are kept in a file, so that a change of them
-# rebuilds.
+# rebuilds. TOP_TEST_OPT=0 compiles the tests themselves without
+# optimization, which halves the compile but slows the longer tests by up to
+# half, so only the mutant copies take it.
 TOP_COVERAGE ?= 1
+TOP_TEST_OPT ?= 1
 TOP_EXTRA_FLAGS ?=
 top_flags = $(if $(filter large,$(1)),-DPSB_LARGE) $(TOP_EXTRA_FLAGS) \
 	$(if $(filter 1,$(TOP_COVERAGE)),--coverage-line --coverage-user dv/cov/cov.vlt)
+top_make_files = -f Vtb_psb_top.mk $(if $(filter 0,$(TOP_TEST_OPT)),-f $(abspath dv/top/cold_tests.mk))
 TOP_COV_DATA := $(BUILD)/cov/data
 TOP_CXX_ARGS ?=
 
 $(foreach build,small large,$(shell mkdir -p $(TOP_BUILD)/$(build) && \
-	(echo '$(call top_flags,$(build))' | cmp -s - $(TOP_BUILD)/$(build)/flags || \
-	echo '$(call top_flags,$(build))' > $(TOP_BUILD)/$(build)/flags)))
+	(echo '$(call top_flags,$(build)) $(top_make_files)' | cmp -s - $(TOP_BUILD)/$(build)/flags || \
+	echo '$(call top_flags,$(build)) $(top_make_files)' > $(TOP_BUILD)/$(build)/flags)))
 
 # Verilator and the C++ compiler run one after the other, so the memory of
 # the first (about 3 GB) is free before the second starts. The compile takes
@@ -81,14 +86,14 @@ $(addprefix $(TOP_BUILD)/,$(addsuffix /Vtb_psb_top,small large)): $(TOP_BUILD)/%
 	@mkdir -p $(@D)
 	@rm -rf $(TOP_COV_DATA)/$*
 	($(TOP_VERILATOR) --top-module tb_psb_top $(call top_flags,$*) --Mdir $(@D) \
-		$(call top_rtl,$*) $(TOP_DV) && $(MAKE) -C $(@D) -f Vtb_psb_top.mk $(TOP_CXX_ARGS) Vtb_psb_top) \
+		$(call top_rtl,$*) $(TOP_DV) && $(MAKE) -C $(@D) $(top_make_files) $(TOP_CXX_ARGS) Vtb_psb_top) \
 		> $(TOP_BUILD)/$*.build.log 2>&1 || (tail -n 40 $(TOP_BUILD)/$*.build.log; exit 1)
 
-# With TOP_BUILDS_AT_ONCE=1 the large build waits for the small one, for
-# machines without memory for both
+# With TOP_BUILDS_AT_ONCE=1 the small build waits for the large one, which
+# needs less memory, and the longest test, on the large build, starts sooner
 TOP_BUILDS_AT_ONCE ?= 2
 ifeq ($(TOP_BUILDS_AT_ONCE),1)
-$(TOP_BUILD)/large/Vtb_psb_top: | $(TOP_BUILD)/small/Vtb_psb_top
+$(TOP_BUILD)/small/Vtb_psb_top: | $(TOP_BUILD)/large/Vtb_psb_top
 endif
 
 # Run one test and fail unless its own PASS line is there and it exited
