@@ -123,8 +123,13 @@ Flash channels
 Each channel ``c`` has a command queue (``o_fc_cmd*``), a status queue
 (``i_fc_sts*``), a program data stream (``o_fw_t*``) and a read data stream
 (``i_fr_t*``). All four are valid/ready. A command is a ``flash_cmd_t``
-(operation, die, block, page, 8-bit tag) and a status is a ``flash_sts_t``
-(tag, fail).
+(operation, die, block, page, 8-bit tag and read-level offset) and a status
+is a ``flash_sts_t`` (tag, fail).
+
+The read-level offset (``read_offset``) is 8 bits, signed, in the channel's
+units. The channel applies it to that read only, and 0 reads at the default
+level. Program commands carry 0. What a page returns at a given offset is up
+to the flash and is not part of this specification.
 
 ======================= ============================================================
 Operation               Channel behaviour
@@ -878,9 +883,10 @@ Resume
 ------
 
 Firmware loads the scan list, ``PAGES_PER_BLOCK``, the accepted generation
-range and ``SCAN_COUNT``, and issues RESUME in IDLE. The scan reads flash
-through the flash queue and the decoders and ends in IDLE with the result in
-``RESUME_STATUS`` and the manifest readable through the scan window.
+range, ``SCAN_COUNT`` and the read retry table, and issues RESUME in IDLE. The
+scan reads flash through the flash queue and the decoders and ends in IDLE
+with the result in ``RESUME_STATUS`` and the manifest readable through the
+scan window.
 
 Walk
 ~~~~
@@ -903,36 +909,38 @@ die goes on with its next entry, and a die with no next entry is done. A pass
 starts every die at its first entry, and its walk has ended when every die is
 done.
 
-A die has at most one read outstanding in resume, from the request to its
-verdict. The walk of a die is therefore a chain of reads in a fixed order, and
-only the timing of the chains against each other depends on the flash and the
-decoders. A read's identity in resume is its die. Each cycle resume hands at
-most one request to fq. When several dies have a request ready, the order is
-free, and nothing in the results depends on it.
+A die has at most one read outstanding in resume, from the request of its
+first attempt to its verdict (a read that is retried has several attempts, see
+Read retry). The walk of a die is therefore a chain of reads in a fixed order,
+and only the timing of the chains against each other depends on the flash and
+the decoders. A read's identity in resume is its die. Each cycle resume hands
+at most one request to fq. When several dies have a request ready, the order
+is free, and nothing in the results depends on it.
 
 Pass 1
 ~~~~~~
 
 Pass 1 reads only the trailer codeword of each page it walks. A trailer is
-*erased* when the decoder fails and at most 16 of its 1,024 raw message bits
-are zero. An erased trailer ends its entry. A trailer is rejected and counted
-when it is uncorrectable, when its magic or header CRC is wrong, or when it
-is out of range (sequence number at or above ``MAX_PAGES``, unknown page
-type, or generation outside ``GEN_MIN`` to ``GEN_MAX``). Every other trailer
-is *accepted*, and the die's walk goes on with the next page after any verdict
-but an erased one.
+*erased* when, on an attempt at the default level, the decoder fails and at
+most 16 of its 1,024 raw message bits are zero. An erased trailer ends its
+entry. A trailer is rejected and counted when it is uncorrectable at every
+attempt, when its magic or header CRC is wrong, or when it is out of range
+(sequence number at or above ``MAX_PAGES``, unknown page type, or generation
+outside ``GEN_MIN`` to ``GEN_MAX``). Every other trailer is *accepted*, and
+the die's walk goes on with the next page after any verdict but an erased one.
 
 The *scan position* of a page read through entry k is the pair (k, page), and
 positions are ordered by entry first, then page. A block listed twice has two
 positions for each page. From the accepted trailers, pass 1 finds the newest
 generation G and keeps the seal copies of G and of G - 1, each as the four
 lowest scan positions among the seal trailers of that generation, with the
-address of each. Verdicts arrive in an order that depends on timing, so the
-copies are inserted in position order as they come, and a copy above four
-lower ones is dropped. A block listed twice gives one seal page two
-positions, and the four copies must be four different pages, so a copy whose
-address equals that of a copy already kept only moves that copy to the lower
-of the two positions. When a newer generation turns up, the copies of the old
+address of each and the level at which its trailer decoded. Verdicts arrive in
+an order that depends on timing, so the copies are inserted in position order
+as they come, and a copy above four lower ones is dropped. A block listed
+twice gives one seal page two positions, and the four copies must be four
+different pages, so a copy whose address equals that of a copy already kept
+only moves that copy to the lower of the two positions, with the level of the
+read at that position. When a newer generation turns up, the copies of the old
 G become those of G - 1 if it is exactly one below the new G, and are cleared
 otherwise.
 
@@ -946,15 +954,38 @@ copy either, because pass 1 and the seal check have counted those.
 Seal check
 ~~~~~~~~~~
 
-The candidate is G first. Its seal copies are read in full, one at a time, in
-position order, until one passes: every codeword decodes, the header magic
-and CRC are good, the type is seal, the generation is the candidate's, the
-payload CRC after correction equals the header's, the payload's seal magic,
-generation and N are good, and its links are well formed: L from 1 to 4,
-link 0 starts at 0, first sequence numbers strictly increase and stay at or
-below N, generations strictly increase, and link L - 1 has the candidate's
-generation. A copy that fails is counted and the next one is tried. The
-passing copy's page CRC list, not-placed bits and links are loaded. The seal
+The candidate is G first. Its seal copies are read in full, one at a time,
+until one passes. A copy *passes* when every codeword decodes, the header
+magic and CRC are good, the type is seal, the generation is the candidate's,
+the payload CRC after correction equals the header's, the payload's seal
+magic, generation and N are good, and its links are well formed: L from 1
+to 4, link 0 starts at 0, first sequence numbers strictly increase and stay
+at or below N, generations strictly increase, and link L - 1 has the
+candidate's generation.
+
+The copies are read in two rounds, so every copy is tried once before any is
+read again. The rounds cover the candidate's own copies, up to four, and
+after a fall-back the copies of G - 1 go through them the same way. The first
+round reads each copy in position order at its start level, the level at
+which its trailer decoded in pass 1. The second round takes, again in
+position order, each copy whose first attempt had an uncorrectable codeword,
+and reads it at the rest of its levels in order (see Read retry) until it
+passes or its levels run out. A copy that failed a check after decoding, or
+that has passed, is not read again.
+
+A copy that passes at level 0 ends the check at once and is used. A copy
+that passes at a shifted level is kept, and the check goes on, because a
+failed seal program can leave a copy that decodes only at an offset ahead
+of its good retarget. When both rounds end with no copy passing at level 0,
+the kept copy with the lowest position is used. For example, with copies A
+(start level 2) and B (start level 0) in that order, where A passes only at
+level 2 and B at level 0, the first round reads A at level 2, keeps it, reads
+B at level 0 and uses B. With ``RETRY_COUNT`` at 0 every copy starts at level
+0, the second round is empty and the check reads the copies in position order
+until one passes. Every copy read that did not pass is counted as a failed
+seal copy, once. The
+passing copy's page CRC list, not-placed bits and links are loaded, and its
+level goes into manifest entry N. The seal
 check starts only once the walk of pass 1 has ended and its last verdict is
 in, and no other read is between its command and its last beat beside a seal
 copy. A status of a read of pass 1, or of the pass 2 before a fall-back, can
@@ -974,18 +1005,163 @@ other stale page.
 Every wanted copy is read in full (``FOP_READ_PAGE``) as the die's next read,
 so the die reads no further trailer until the verdict of that full read. The
 copy *passes* when every codeword decodes and the payload CRC after
-correction equals the seal's CRC for s. For each s the page table keeps the
-passing copy with the lowest scan position, with its address, page type and
-earlier-link bit. A wanted copy that does not pass is counted as a
-conflicting duplicate, and its uncorrectable chunks are counted too. The
-candidate is good when every page below N has a passing copy or is flagged
-not placed.
+correction equals the seal's CRC for s. A wanted copy that does not pass is
+counted as a conflicting duplicate, and the uncorrectable chunks of its last
+attempt are counted too. The candidate is good when every page below N has a
+passing copy or is flagged not placed.
+
+For each s the page table keeps one passing copy, with its address, page
+type, earlier-link bit and the level at which it decoded. A copy that decoded
+at the default level is preferred over one that decoded at a shifted level,
+and between copies equal in that the lower scan position wins. We prefer the
+default level because a copy that decodes only at an offset is often what a
+failed program left beside its good retarget, and firmware reading it back
+at the wrong level would not decode it. For example, if copy X of page s
+(entry 3, page 7) decodes at level 2 and copy Y (entry 9, page 1) at level
+0, Y is kept. Had both decoded at level 0, or at levels 2 and 1, X would be
+kept.
 
 Page verdicts arrive in any order, and two of one sequence number can arrive
 in consecutive cycles. Every update of the page table goes through one
-read-modify-write path that compares the scan position of the copy with the
-one stored, so the result is the same in every order. Pass 2 ends once its
-walk has ended and the verdict of every read of the pass is in.
+read-modify-write path that compares the level preference and then the scan
+position of the copy with those stored, so the result is the same in every
+order. Pass 2 ends once its walk has ended and the verdict of every read of
+the pass is in.
+
+Read retry
+~~~~~~~~~~
+
+NAND read thresholds drift with retention and temperature, and a drive that
+has lost power has usually seen both, so a page that fails to decode at the
+default level often decodes at a shifted one. Resume therefore reads such a
+page again at other levels before it gives the read its verdict. Level 0 is
+the default level (offset 0), and with K = ``RETRY_COUNT``, level k for k
+from 1 to K is the offset in ``RETRY_OFFSETk``. Each command of a read is an
+*attempt*. An attempt is an ordinary read command of the read's kind to the
+read's address, with the offset of its level, so at the ports a retry is a
+new read of the same die.
+
+``RETRY_COUNT`` resets to 0. With K = 0 every read has one attempt at offset
+0, so no read is repeated, the two retry counters stay at zero,
+``RETRY_FAIL`` never pulses and every level word of the manifest reads zero.
+
+Attempts
+^^^^^^^^
+
+A read is retried only when an attempt does not decode:
+
+========== ===========================================================
+Read kind  The attempt decodes when
+========== ===========================================================
+trailer    the decoder does not fail on the trailer codeword
+seal copy  the decoder fails on none of the 17 codewords (16 chunks and
+           the trailer)
+page       the decoder fails on none of the 17 codewords
+========== ===========================================================
+
+The checks that follow a decode never cause a retry. These are the magic,
+header CRC and range of a trailer, the payload CRC of a seal copy or page
+and the checks of the seal payload. A page whose codewords all decode but
+whose payload CRC differs from the seal's is a conflicting duplicate at
+once, because a CRC that fails after correction points at other data (a
+torn or stale page), not at a shifted threshold. Codewords of different
+attempts are never combined, and an attempt decodes or fails as a whole.
+
+Apart from erased trailers (below), an attempt that does not decode is
+followed by the next level of the read's order, until the read decodes or
+its levels run out, so a read is commanded at most K + 1 times. A seal copy
+gets its later attempts only in the second round of the seal check, if
+there is one. A read that decodes at some attempt goes on from there as a
+read that decoded at the default level would. The level of that attempt is
+the *level* of the read, which sets where later reads start (below), weighs
+in the page table's choice and goes into the manifest. A read that decodes
+at no attempt gets the verdict of its last attempt: an uncorrectable
+trailer, a failed seal copy, or a conflicting duplicate whose uncorrectable
+chunks are those of its last attempt.
+
+Resume decides at the end of each attempt, once its last codeword has been
+decoded, and requests the next attempt as the die's next read. The die
+stays outstanding from the first attempt to the verdict, and fq and the
+decoders handle each attempt like any other read (see Reads and decoders).
+
+Order of levels
+^^^^^^^^^^^^^^^
+
+Each read tries every level from 0 to K once, in a fixed order: its start
+level first, then level 0, then levels 1 to K in order, leaving out the
+start level. A trailer read starts at its entry's remembered level (below).
+A full read starts at the level at which its own trailer decoded, which for
+a page is the trailer read of the same position just before it in pass 2,
+and for a seal copy its trailer read in pass 1.
+
+For example, take K = 3 with the offsets -6, +6 and -12 in
+``RETRY_OFFSET1`` to ``RETRY_OFFSET3`` (written as 0xFA, 0x06 and 0xF4). A
+read that starts at level 0 tries the offsets 0, -6, +6 and -12 in that
+order, and one that starts at level 2 tries the offsets +6, 0, -6 and -12.
+
+Erased pages
+^^^^^^^^^^^^
+
+A trailer is judged erased only on an attempt at level 0. A trailer read
+that starts above level 0 and fails there is read next at level 0, as its
+order gives. If that attempt meets the erased rule, the entry ends with no
+further attempt, the page counts as an erased page and in no other counter,
+and no event is logged. A failed attempt at a shifted level is never taken
+as erased, whatever its raw bits, and a trailer that fails at level 0
+without being erased goes on through its order.
+
+Remembered level
+^^^^^^^^^^^^^^^^
+
+Each scan list entry remembers the level of its last trailer read that
+decoded. Every entry's level is set to 0 when RESUME starts and again when
+a fall-back starts. Only the entry's own trailer reads write it: a trailer
+read that decodes writes its level, whatever its header checks find, and an
+uncorrectable or erased one leaves it. A full read never writes it. The
+trailer reads of one entry are made one after the other in page order, so
+the level at which a trailer read starts depends only on the entry's
+earlier trailers. Pass 2 of G starts each entry at the level that pass 1
+left, so a block that has drifted as a whole pays for its retries once, on
+its first page in pass 1.
+
+Continuing the example, an entry whose pages 0 and 2 decode only at +6,
+whose page 1 decodes only at the default and whose page 3 is erased is read
+in pass 1 as follows:
+
+====== ================= ====================================== ===========
+Page   Offsets commanded Outcome                                Entry level
+                                                                after it
+====== ================= ====================================== ===========
+0      0, -6, +6         decodes at level 2                     2
+1      +6, 0             decodes at level 0                     0
+2      0, -6, +6         decodes at level 2                     2
+3      +6, 0             erased at level 0, the entry ends      2
+====== ================= ====================================== ===========
+
+Pages 0 to 2 each count as a read retried and as a read recovered, and page
+3 only as an erased page. Pass 2 of G then starts the entry at level 2, so
+page 0 takes one attempt, at +6, and its full read, if it is wanted, starts
+at +6 as well.
+
+Counters and events
+^^^^^^^^^^^^^^^^^^^
+
+``RESUME_RETRIED`` counts the reads that had more than one attempt, and
+``RESUME_RECOVERED`` the reads that decoded at an attempt other than their
+first. An erased trailer is counted in neither, even after a failed attempt
+at its start level. Both count the reads of every pass and every seal check
+of the RESUME, pass 2's trailer reads included, so a trailer retried in pass
+1 and again in pass 2 counts twice. A seal copy is one read, whichever round
+its attempts fall into. The difference of the two counters is the number of
+reads that were retried and still failed.
+
+A read that had more than one attempt and decoded at none pulses
+``RETRY_FAIL`` with its address and kind, unless a read of the same scan
+list entry has already pulsed it in this RESUME. A seal copy belongs to the
+entry of its position. The reads of one entry are made in a fixed order,
+pass after pass, so the read that an entry reports does not depend on
+timing. Resume pulses ``RETRY_FAIL`` at most once a cycle, and in a RESUME
+that ends with a result every pulse comes before ``RESUME_DONE``.
 
 Results do not depend on timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1000,17 +1176,32 @@ when the first failed would make the duplicate counters depend on which
 verdict came first. Duplicates come from failed programs and from a block
 listed twice, so the extra reads are few.
 
+This holds with read retry too, as long as the flash returns the same data
+for the same address and offset. Verdicts of different reads still come in
+any order, but the attempts of one read follow from its start level and its
+own decodes alone. The start level of a trailer read is its entry's
+remembered level, which only the entry's own earlier trailers write, in
+page order, and a full read starts at the level of its own trailer. The
+levels tried, the verdict and the level of every read are therefore fixed,
+and so are the copy that the page table keeps, the seal copy used and its
+level, the manifest with its level words, the two retry counters, and the
+set of ``RETRY_FAIL`` pulses with their arguments. Only the order and the
+timestamps of those pulses depend on timing, and with them which ones the
+event log drops when a pulse finds an earlier one still pending.
+
 Fall-back and end
 ~~~~~~~~~~~~~~~~~
 
-If no seal copy passes, or a page is missing, resume falls back once to
-G - 1, when it has seal copies. The fall-back starts only when the walk of G
-has ended and no read of G waits for its verdict, because the seal check of
-G - 1 loads the seal CRC list and its pass 2 clears the page table. Only
-statuses of reads of G can still be due then. If G - 1 fails too, the result
-is "no valid dump". A RESUME that ends with a result returns to IDLE, and
-pulses ``RESUME_DONE``, only once every read it commanded has returned its
-status.
+If no seal copy passes, or a page is missing, resume falls back once to G - 1,
+when it has seal copies. The fall-back starts only when the walk of G has
+ended and no read of G waits for its verdict (a read whose next attempt is
+still to come is waiting), because the seal check of G - 1 loads the seal CRC
+list and its pass 2 clears the page table. The fall-back sets the remembered
+level of every entry to 0, and the seal copies of G - 1 start at the levels
+that pass 1 kept with them. Only statuses of reads of G can still be due then.
+If G - 1 fails too, the result is "no valid dump". A RESUME that ends with a
+result returns to IDLE, and pulses ``RESUME_DONE``, only once every read it
+commanded has returned its status.
 
 A fault qualified during RESUME stops the scan. No further request is made,
 and a request already offered to fq stays offered until fq takes it. From the
@@ -1028,21 +1219,30 @@ empty. So no beat of a stopped scan can reach a later RESUME, which starts
 from scratch. The counters and the manifest of a stopped scan depend on where
 it stopped and are not defined.
 
+A stop in the middle of a retry follows the same rule, because each attempt
+is a read of its own. An attempt that resume has not yet requested is never
+requested, and one that fq holds and has not shown is dropped like any other
+read not yet commanded. The data of a stopped scan leads to no further
+attempt, and no ``RETRY_FAIL`` pulses after the fault pulse.
+
 Reads and decoders
 ~~~~~~~~~~~~~~~~~~
 
 Resume hands fq every read on one request stream. A request carries the
-address and the kind of the read (trailer, seal copy or page), and fq keeps
-it in a table with one place for each die. The place is freed in the cycle
-its command is taken, so fq holds at most one read per die beside the one
-that the die may still have in flight. Resume makes a request only for a die
-with nothing outstanding, so the die's place is always free and fq takes the
-request in the cycle it is offered. A read in the table is commanded once
-its die has no operation in flight and its channel takes a command, so reads
-of different dies go to the channels side by side, on one channel or on
-several. When several reads could be commanded in one cycle the order is
-free. A command that is shown and not taken stays unchanged until its
-channel takes it.
+address, the kind of the read (trailer, seal copy or page) and the offset of
+the attempt, and fq keeps it in a table with one place for each die. Every
+attempt of a read is a request of its own, made after the attempt before it
+has been decoded, and fq commands it with its offset like any other read of
+its die. The place is freed in the cycle its command is taken, so fq holds at
+most one read per die beside the one that the die may still have in flight.
+Resume makes a request only for a die with nothing outstanding, or for the
+next attempt of the die's own read once the attempt before it has been
+decoded, so the die's place is always free and fq takes the request in the
+cycle it is offered. A read in the table is commanded once its die has no
+operation in flight and its channel takes a command, so reads of different
+dies go to the channels side by side, on one channel or on several. When
+several reads could be commanded in one cycle the order is free. A command
+that is shown and not taken stays unchanged until its channel takes it.
 
 Read data on a channel comes back in command order, so a die's data can wait
 behind another die's read on the same channel. A read is bound to a decoder
@@ -1074,11 +1274,12 @@ Bounds
 ~~~~~~
 
 Every loop is bounded by the scan list length, the pages per block, the four
-seal copies and the two candidates. The time of a pass is bounded by charging
-each die's chain of reads as if the die were alone, and adding the decoder
-and channel time that other dies' reads can take from it. R is the channel's
-read time, from the command taken to the first beat plus from the last beat to
-the status, the largest of those of the channels that the pass reads.
+seal copies, the two candidates and the ``RETRY_COUNT`` + 1 attempts of a
+read. The time of a pass is bounded by charging each die's chain of attempts
+as if the die were alone, and adding the decoder and channel time that other
+dies' attempts can take from it. R is the channel's read time, from the
+command taken to the first beat plus from the last beat to the status, the
+largest of those of the channels that the pass reads.
 
 ====== ================ ========================================================
 Figure Cycles           Made of
@@ -1088,21 +1289,24 @@ S      ``CHANNELS`` + 3 a status at the channel port until the die's place can
                         command again
 D      4,264            a page at the decoder input, 2 × ``PAGE_BEATS``
 B      40               a trailer codeword at the decoder input
-W      6                a verdict to the die's next request
-V      485              a verdict after the read's last beat, behind a long
-                        codeword in the decoder: its Chien search and readout
-                        (264 + 128), the Berlekamp-Massey, Chien search and
-                        readout of a trailer (34 + 40 + 16) and the checker (3)
+W      6                the end of an attempt (its verdict or the decision to
+                        retry) to the die's next request
+V      485              the end of an attempt after its last beat, behind a
+                        long codeword in the decoder: its Chien search and
+                        readout (264 + 128), the Berlekamp-Massey, Chien search
+                        and readout of a trailer (34 + 40 + 16) and the
+                        checker (3)
 ====== ================ ========================================================
 
-A trailer read of a die costs Tt = W + C + R + 264 + B + V + 128 + S cycles
-alone, the 264 being a page codeword already in progress at its decoder
-input and the 128 the readout that frees the chunk slot the page's next
-codeword needs. A full read costs Tp = W + C + R + D + V + S. For die d with
-nt(d) trailer reads and np(d) full reads in the pass, its chain is
-nt(d) × Tt + np(d) × Tp. With nt and np the reads of the whole pass, and for
-channel c the sum Q(c) of np(d) × D + nt(d) × B over its dies, the pass takes
-at most
+A trailer attempt of a die costs Tt = W + C + R + 264 + B + V + 128 + S cycles
+alone, the 264 being a page codeword already in progress at its decoder input
+and the 128 the readout that frees the chunk slot the page's next codeword
+needs. A full attempt costs Tp = W + C + R + D + V + S. A retry costs what a
+first attempt costs, so the figures count attempts. For die d with nt(d)
+trailer attempts and np(d) full attempts in the pass, its chain is
+nt(d) × Tt + np(d) × Tp. With nt and np the attempts of the whole pass, and
+for channel c the sum Q(c) of np(d) × D + nt(d) × B over its dies, the pass
+takes at most
 
   ceil((np × D + nt × B) / ``DECODERS``) + max over c of Q(c) + max over d of
   the chain of d + V + 10
@@ -1128,13 +1332,35 @@ is 747,700 cycles. Q(c) is at most 585,504, and the decoder term is
 (2,175 × 4,264 + 2,240 × 40) / 2 = 4,681,900, so pass 2 must end within
 6,015,599 cycles. The pages alone take 4,637,100 cycles of the two decoders.
 
+The attempts of every read follow from the flash contents like the reads
+themselves, so a reference model knows nt(d) and np(d) exactly. A bound
+from the walk alone follows from the K + 1 attempts of a read, with K =
+``RETRY_COUNT``. When the walk of die d makes mt(d) trailer reads and mp(d)
+full reads, nt(d) is at most (K + 1) × mt(d) and np(d) at most (K + 1) ×
+mp(d), and the pass takes at most
+
+  (K + 1) × (ceil((mp × D + mt × B) / ``DECODERS``) + max over c of Q1(c) +
+  max over d of (mt(d) × Tt + mp(d) × Tp)) + V + 10
+
+cycles, with mt and mp the reads of the whole pass and Q1(c) the sum of
+mp(d) × D + mt(d) × B over the dies of channel c. For the example above at
+K = 3 this gives 4 × 6,015,104 + 495 = 24,060,911 cycles, which allows
+every read all four of its attempts. The seal check of one candidate makes at
+most 4 × (K + 1) full attempts, one at a time.
+
 At the flash ports this gives the following, for every build:
 
 * At most one read per die is between its command and its status.
 * The reads of one die come in a fixed order: its entries in scan list order,
   each from page 0 up to its first erased page or its last page, and in pass 2
-  each wanted page's full read right after the trailer read of the same
-  address.
+  each wanted page's full read right after the last attempt of the trailer
+  read of the same address.
+* The attempts of a read go to the same address with the offsets of the
+  read's order of levels. Those of a trailer or page read follow one another
+  with no other read of that die between them, and those of a seal copy are
+  split over the two rounds of the seal check. A read is commanded at most
+  ``RETRY_COUNT`` + 1 times, and with ``RETRY_COUNT`` at 0 every read command
+  carries offset 0.
 * In a pass, reads of different dies overlap. When every channel's R is at
   least 8 × ``CHANNELS`` + 16 cycles, there is a cycle of pass 1 in which
   every die that holds a walked entry has a read between its command and its
@@ -1159,21 +1385,25 @@ Field           Meaning
 =============== ============================================================
 result          0 never run, 1 valid dump found, 2 no valid dump, 3 stopped
 fell back       the chosen generation is G - 1
-seal copies     seal copies read in full for the chosen generation
+seal copies     seal copies read in full for the chosen generation, each
+                counted once whatever its attempts
 generation      the chosen generation
 pages           N + 1 of the chosen generation, 0 when none
 =============== ============================================================
 
 Counters, 16 bits each, saturating, cleared when RESUME starts: erased
 pages, uncorrectable trailers, magic or header CRC failures, out-of-range
-headers, stale generations, conflicting duplicates, failed seal copies and
-uncorrectable chunks in pass 2.
+headers, stale generations, conflicting duplicates, failed seal copies,
+uncorrectable chunks in pass 2, reads retried and reads recovered by a
+retry (see Read retry).
 
 The manifest has N + 1 entries, one per sequence number, each with a valid
-bit, the page type, an earlier-link bit set for pages of a link other than
-the last, and the flash address. Pages flagged not placed are not valid.
-Entry N is the seal copy used. Firmware reads the seal through entry N for
-the entry status and the links, and the tag pages through their entries.
-A fall-back candidate is a whole chain of its own, so when the newest seal
-of a chain is damaged, the seal before it still reaches every page of the
-earlier links. The layout is in ``registers.rst``.
+bit, the page type, an earlier-link bit set for pages of a link other than the
+last, the flash address and the level at which the copy decoded. Pages flagged
+not placed are not valid. Entry N is the seal copy used. A copy with a level
+above 0 may not decode at the default level, so firmware reads it back at the
+offset of that level, as the retry table stood for the RESUME. Firmware reads
+the seal through entry N for the entry status and the links, and the tag pages
+through their entries. A fall-back candidate is a whole chain of its own, so
+when the newest seal of a chain is damaged, the seal before it still reaches
+every page of the earlier links. The layout is in ``registers.rst``.

@@ -145,6 +145,9 @@ Offset   Name                      Access Reset      Contents
 0x074    ``RESUME_NEWEST``         RO     0x00000000 [31:0] newest accepted generation
                                                      of the last RESUME whose pass 1
                                                      ended
+0x078    ``RESUME_RETRIED``        RO     0x00000000 [15:0] reads retried
+0x07C    ``RESUME_RECOVERED``      RO     0x00000000 [15:0] reads that decoded only
+                                                     after a retry
 0x080    ``RESUME_COUNTER0``       RO     0x00000000 [15:0] erased pages
 0x084    ``RESUME_COUNTER1``       RO     0x00000000 [15:0] uncorrectable trailers
 0x088    ``RESUME_COUNTER2``       RO     0x00000000 [15:0] magic or header CRC failures
@@ -214,30 +217,31 @@ zero. The offsets 0x0CC and 0x0DC to 0x0FC are reserved.
 == ======================== == ========================
 e  Event                    e  Event
 == ======================== == ========================
-0  ``FAULT``                14 ``DIE_RETIRED``
-1  ``RETURN``               15 ``POOL_EXHAUSTED``
-2  ``BOUNCE``               16 ``HOST_PROTOCOL``
-3  ``STALE``                17 ``FLUSH_PROTOCOL``
-4  ``SHED_TIMEOUT``         18 ``CMD_REFUSED``
-5  ``QUIESCE_TIMEOUT``      19 ``RESUME_DONE``
-6  ``CLASS_CUT``            20 ``RESUME_STOPPED``
-7  ``DRAIN_TIMEOUT``        21 ``HEALTH_DONE``
-8  ``JOURNAL_TIMEOUT``      22 ``HEALTH_DISCARD``
-9  ``SEAL_TIMEOUT``         23 ``HEALTH_ALARM``
-10 ``SEALED``               24 ``REPEAT_DUMP``
-11 ``SEAL_FAIL``            25 ``JOURNAL_TRUNC``
-12 ``DRAM_ERROR``           26 ``PAGE_UNPLACED``
-13 ``PROG_FAIL``            27 ``REPEAT_REFUSED``
+0  ``FAULT``                15 ``POOL_EXHAUSTED``
+1  ``RETURN``               16 ``HOST_PROTOCOL``
+2  ``BOUNCE``               17 ``FLUSH_PROTOCOL``
+3  ``STALE``                18 ``CMD_REFUSED``
+4  ``SHED_TIMEOUT``         19 ``RESUME_DONE``
+5  ``QUIESCE_TIMEOUT``      20 ``RESUME_STOPPED``
+6  ``CLASS_CUT``            21 ``HEALTH_DONE``
+7  ``DRAIN_TIMEOUT``        22 ``HEALTH_DISCARD``
+8  ``JOURNAL_TIMEOUT``      23 ``HEALTH_ALARM``
+9  ``SEAL_TIMEOUT``         24 ``REPEAT_DUMP``
+10 ``SEALED``               25 ``JOURNAL_TRUNC``
+11 ``SEAL_FAIL``            26 ``PAGE_UNPLACED``
+12 ``DRAM_ERROR``           27 ``REPEAT_REFUSED``
+13 ``PROG_FAIL``            28 ``RETRY_FAIL``
+14 ``DIE_RETIRED``
 == ======================== == ========================
 
-Event numbers 28 to 31 are unused, and their bits read zero.
+Event numbers 29 to 31 are unused, and their bits read zero.
 
 Interrupts
 ^^^^^^^^^^
 
-Every listed event (0 to 27) is an interrupt source and keeps its event bit
-number, so bits 27:0 of ``IRQ_ENABLE`` are writable (mask 0x0FFFFFFF). Bits
-31:28 of ``IRQ_ENABLE`` and ``IRQ_STATUS`` read zero and ignore writes. An
+Every listed event (0 to 28) is an interrupt source and keeps its event bit
+number, so bits 28:0 of ``IRQ_ENABLE`` are writable (mask 0x1FFFFFFF). Bits
+31:29 of ``IRQ_ENABLE`` and ``IRQ_STATUS`` read zero and ignore writes. An
 event pulse sets its ``IRQ_STATUS`` bit whether it is enabled or not, and
 the bit stays set until firmware writes a one to it. The interrupt is a
 level,
@@ -339,6 +343,9 @@ e  Event                    Argument
 25 ``JOURNAL_TRUNC``        [12:0] ``DUMP_PAGES``
 26 ``PAGE_UNPLACED``        [11:0] sequence number of the page not placed
 27 ``REPEAT_REFUSED``       zero
+28 ``RETRY_FAIL``           [26:0] flash address of the read that was retried
+                            and failed, laid out as in the manifest, and
+                            [29:28] its kind: 0 trailer, 1 seal copy, 2 page
 == ======================== ===================================================
 
 The events with a zero argument carry nothing that the ports or registers
@@ -363,8 +370,8 @@ For example, a power return pulses ``RETURN`` and ``BOUNCE`` together in
 cycle t. The round starting in t + 1 logs ``RETURN`` in t + 1 and ``BOUNCE``
 in t + 2, and both carry timestamp t.
 
-A round holds at most 28 events, so every pending event enters the log, or
-is dropped, at most 55 cycles after its pulse. Events of one cycle always
+A round holds at most 29 events, so every pending event enters the log, or
+is dropped, at most 57 cycles after its pulse. Events of one cycle always
 stay together in the order of their numbers.
 
 Dropped events
@@ -484,6 +491,14 @@ Offset   Name                    Bits  Reset                 Write refused when
 0x400    ``GEN_MIN``             31:0  0
 0x404    ``GEN_MAX``             31:0  0xFFFFFFFF
 0x408    ``SCAN_COUNT``          8:0   0                     above 256
+0x40C    ``RETRY_COUNT``         3:0   0                     above 8, or an offset that
+                                                             the new count puts in use
+                                                             is zero or equal to
+                                                             another one in use
+0x41C+4k ``RETRY_OFFSETk``       7:0   0                     k at most ``RETRY_COUNT``
+                                                             and the value zero or
+                                                             equal to another offset
+                                                             in use
 ======== ======================= ===== ===================== ============================
 
 We refuse these values for the following reasons:
@@ -500,11 +515,27 @@ We refuse these values for the following reasons:
   ring moves the pointers first. With the reset pointers at zero, any size
   that is a nonzero multiple of 1,024 is accepted.
 * The scan list holds 256 entries.
+* The retry table holds eight offsets, and a read tries each level once.
+  An offset of 0 in the used part would read the default level under
+  another index, where a page is neither judged erased nor preferred as a
+  copy, and two equal offsets would read one level twice.
 
 ``PG_ENABLE`` and ``CHAN_ENABLE`` accept zero. The power monitor with no
 line enabled sees power good and never qualifies a fault, and the resume
 scan does not read ``CHAN_ENABLE``, so both are of use outside a dump. ARM
 refuses a zero in either (``CFG_OK`` below).
+
+The retry table is ``RETRY_OFFSET1`` to ``RETRY_OFFSET8`` at 0x420 to
+0x43C, k from 1 to 8. The offsets *in use* are ``RETRY_OFFSET1`` to
+``RETRY_OFFSETn`` with n = ``RETRY_COUNT``. An offset is an 8-bit two's
+complement value in the flash channel's units, so -6 is written as
+0x000000FA, and 0xFFFFFFFA is refused like any value with a bit above its
+field. An offset that is not in use can be written with any value. Because
+the checks look at the offsets in use, firmware that rewrites the table
+sets ``RETRY_COUNT`` to 0 first, writes the offsets and writes the count
+last. Like the other resume settings, the table is written only in IDLE. A
+write during RESUME completes with PSLVERR and keeps the old value, so a
+scan always uses the table that stood when it was commanded.
 
 The 40-bit DRAM addresses are split into a low word and an 8-bit high word,
 so the journal ring starts at 0x1_0000_0000 and the bitmap at 0x1_0010_0000
@@ -608,6 +639,10 @@ Window word                  Contents
                              order. A write that sets a bit outside these
                              fields or a channel at or above ``CHANNELS`` is
                              refused.
+1024 + i, i < ``MAX_PAGES``  level word of manifest entry i: [3:0] level at which
+                             the copy decoded, 0 for the default level and k for
+                             ``RETRY_OFFSETk``. It reads as zero whenever
+                             manifest entry i does.
 4096 + i, i < ``MAX_PAGES``  manifest entry for sequence number i of the chosen
                              generation: [31] valid, [30:28] page type, [27] page of
                              an earlier link of the chain, [26:0]
