@@ -983,3 +983,144 @@ and rows 66 to 74 from a review of the rewritten specification.
      - the bound checks of ``large_walk_bound`` and the rewritten pass 2
        tests
      - passes
+
+Read retry
+----------
+
+Rows 75 to 79 come from the plan of read retry and rows 80 to 85 from a
+review of its specification. Their tests are those that the feature adds,
+and a row's status says ``planned`` until its test runs in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 75
+     - With a retry count of 3, page 0 of entry E decodes only at offset 1
+       and page 1 only at the default. Page 1 starts at offset 1, tries
+       offset 2 and the table ends without the default, so page 1 is lost
+       and resume falls back. A full read that starts at whatever level the
+       entry holds at its command also makes the counters depend on timing.
+     - high
+     - Every read tries each level once: its start level, the default, then
+       the table in order without the start. An entry's level is written
+       only by its own trailer verdicts in page order, and a full read starts
+       at the level of its own trailer.
+     - top ``retry_levels`` (that entry), and ``retry_read_times`` (one
+       drifted dump at two read times, equal results and counters)
+     - planned
+   * - 76
+     - A drifted block remembers offset 3, and its first erased page read at
+       offset 3 shows more than 16 zeros, so it goes through the table and
+       the block never ends. Every remaining page of the block costs K + 1
+       reads and the full-size target is missed.
+     - high
+     - Erased is judged only at the default level. A trailer that fails at
+       a shifted start is read next at the default, where an erased page
+       ends the entry with no further attempt and no event.
+     - top ``retry_disturbed_erased`` (a drifted block whose first erased
+       page is program-disturbed)
+     - planned
+   * - 77
+     - A failed program in block B1 decodes at offset 2 with the seal's CRC
+       and precedes its good retarget in B2, so the manifest gives B1, which
+       firmware reads back at the default and cannot decode.
+     - medium
+     - A copy that decodes at the default level is preferred, then the
+       lowest scan position. Every seal copy is tried once at its start
+       level before any is retried, and a seal copy that passes at a shifted
+       level is kept while the check looks on for one at the default. Each
+       manifest entry carries its level.
+     - top ``retry_failed_program`` (a data page and the seal, each beside
+       its retarget)
+     - planned
+   * - 78
+     - A flash model with a running random stream decodes a page at the
+       edge of its window in pass 1 and not in pass 2, so one flash gives
+       different counters and the expected values could only come from the
+       design.
+     - medium
+     - The testbench's bit errors are a pure function of address, codeword,
+       offset and seed, and the reference model computes every window.
+     - top ``retry_read_times``
+     - planned
+   * - 79
+     - With retry off, a torn trailer in a power-cut trial logs a new event.
+       At a retry count of 8 about 64 exhausted reads fill the 64-entry log
+       and push ``RESUME_DONE`` out.
+     - low
+     - The retry count resets to 0, and with it no read is repeated and no
+       new event is logged. The event is limited as in row 82.
+     - ``power-cut`` (retry off, 2,000 trials), top ``retry_heavy`` (the
+       log still holds ``RESUME_DONE``)
+     - planned
+   * - 80
+     - The pages of a drifted block decode only at levels 8 and 7 in turn.
+       Each page starts at its neighbour's level, fails, and goes through
+       the default and the whole table, so every page takes nine attempts
+       and pass 1 alone costs 2.5 million cycles on that die at a read time
+       of 8,000 cycles.
+     - high
+     - None in the order, which stays that of the plan. The Bounds section
+       names this as the expensive case. A page's window normally spans
+       more than one table step, so a spread of one level from page to page
+       costs no retry after a block's first page. The full-size run with a
+       quarter of its blocks drifted uses windows of that width. A dump
+       whose neighbouring pages have disjoint one-level windows would miss
+       the target and is listed in the known issues.
+     - ``measure-resume-drift``
+     - planned
+   * - 81
+     - Copy X of page s (entry 2, page 5) is a failed program that decodes
+       only at level 1. Its good retarget Y (entry 3, page 7) decodes at
+       levels 0 to 2, but starts at level 2 because page 6 of entry 3 did.
+       Both are shifted, so the lower position, X, is kept.
+     - medium
+     - None. The preference compares the levels at which the copies were
+       read, and reading each shifted copy again at the default would cost
+       a full read of every page of a drifted block. The case is listed in
+       the known issues.
+     - none
+     - open
+   * - 82
+     - A cut in the middle of a dump leaves a torn page on each of 64 dies.
+       With a retry count of 8 each torn trailer fails every attempt, and one
+       event per scan entry fills the 64-entry log, which then drops
+       ``RESUME_DONE``.
+     - medium
+     - ``RETRY_FAIL`` pulses at most once per RESUME, with ``RESUME_DONE``,
+       for the failed read of lowest scan position.
+     - top ``retry_torn_pages`` (a torn page on every die, retry on)
+     - planned
+   * - 83
+     - A page that decodes only after a retry and then fails its payload CRC
+       is counted as recovered, so the difference of the two counters is
+       not the number of reads that were retried and failed.
+     - low
+     - The counter is defined as reads that decoded only after a retry, and
+       the difference as retried reads that decoded at no attempt.
+     - the counters of every retry test against the model
+     - planned
+   * - 84
+     - The manifest gives a level index, and firmware that rewrites the
+       table after RESUME can no longer read the copy back.
+     - low
+     - The level word also holds the offset of that level as the table
+       stood for the RESUME.
+     - top ``retry_levels`` (level words read back)
+     - planned
+   * - 85
+     - Several points were open: a bound for the seal check, and whether a
+       programmed page that reads as erased at the default may end its
+       entry.
+     - low
+     - The seal check makes at most 4 × (K + 1) full attempts, each within
+       Tp. A page that reads as erased at the default ends its entry.
+     - none (text)
+     - fixed

@@ -1108,7 +1108,10 @@ order gives. If that attempt meets the erased rule, the entry ends with no
 further attempt, the page counts as an erased page and in no other counter,
 and no event is logged. A failed attempt at a shifted level is never taken
 as erased, whatever its raw bits, and a trailer that fails at level 0
-without being erased goes on through its order.
+without being erased goes on through its order. A programmed page that has
+lost so much charge that it reads as erased at level 0 ends its entry, like
+any erased page, even if a shifted level would have decoded it, because an
+erased page must end its entry after one attempt.
 
 Remembered level
 ^^^^^^^^^^^^^^^^
@@ -1138,30 +1141,36 @@ Page   Offsets commanded Outcome                                Entry level
 3      +6, 0             erased at level 0, the entry ends      2
 ====== ================= ====================================== ===========
 
-Pages 0 to 2 each count as a read retried and as a read recovered, and page
-3 only as an erased page. Pass 2 of G then starts the entry at level 2, so
-page 0 takes one attempt, at +6, and its full read, if it is wanted, starts
-at +6 as well.
+Pages 0 to 2 each count as a read retried and as a read that decoded only
+after a retry, and page 3 only as an erased page. Pass 2 of G then starts
+the entry at level 2, so page 0 takes one attempt, at +6, and its full read,
+if it is wanted, starts at +6 as well.
 
 Counters and events
 ^^^^^^^^^^^^^^^^^^^
 
 ``RESUME_RETRIED`` counts the reads that had more than one attempt, and
-``RESUME_RECOVERED`` the reads that decoded at an attempt other than their
-first. An erased trailer is counted in neither, even after a failed attempt
-at its start level. Both count the reads of every pass and every seal check
-of the RESUME, pass 2's trailer reads included, so a trailer retried in pass
-1 and again in pass 2 counts twice. A seal copy is one read, whichever round
-its attempts fall into. The difference of the two counters is the number of
-reads that were retried and still failed.
+``RESUME_RECOVERED`` the reads that decoded only after a retry, at an
+attempt other than their first. A read that decodes after a retry and then
+fails a later check (a header check, or a payload CRC) is counted in both.
+An erased trailer is counted in neither, even after a failed attempt at its
+start level. Both count the reads of every pass and every seal check of the
+RESUME, pass 2's trailer reads included, so a trailer retried in pass 1 and
+again in pass 2 counts twice. A seal copy is one read, whichever round its
+attempts fall into. The difference of the two counters is the number of
+retried reads that decoded at no attempt.
 
-A read that had more than one attempt and decoded at none pulses
-``RETRY_FAIL`` with its address and kind, unless a read of the same scan
-list entry has already pulsed it in this RESUME. A seal copy belongs to the
-entry of its position. The reads of one entry are made in a fixed order,
-pass after pass, so the read that an entry reports does not depend on
-timing. Resume pulses ``RETRY_FAIL`` at most once a cycle, and in a RESUME
-that ends with a result every pulse comes before ``RESUME_DONE``.
+A RESUME that ends with a result and has at least one such read pulses
+``RETRY_FAIL`` once, in the cycle of its ``RESUME_DONE`` pulse, so the log
+takes ``RESUME_DONE`` first. Its argument is the address and kind of one of
+those reads: the one with the lowest scan position, where a seal copy has
+the position of its seal page, and among reads of one position the earliest
+in the order pass 1, seal check of G, pass 2 of G, seal check of G - 1,
+pass 2 of G - 1, with a trailer read before the full read of the same
+position. Those phases follow one another and the minimum over each is the
+same in every order, so the argument does not depend on timing. A single
+event keeps a dump with a torn page on every die, which is the usual state
+after a cut in the middle of a dump, from filling the 64-entry log.
 
 Results do not depend on timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,10 +1193,8 @@ remembered level, which only the entry's own earlier trailers write, in
 page order, and a full read starts at the level of its own trailer. The
 levels tried, the verdict and the level of every read are therefore fixed,
 and so are the copy that the page table keeps, the seal copy used and its
-level, the manifest with its level words, the two retry counters, and the
-set of ``RETRY_FAIL`` pulses with their arguments. Only the order and the
-timestamps of those pulses depend on timing, and with them which ones the
-event log drops when a pulse finds an earlier one still pending.
+level, the manifest with its level words, the two retry counters, and
+whether ``RETRY_FAIL`` pulses and with which argument.
 
 Fall-back and end
 ~~~~~~~~~~~~~~~~~
@@ -1223,7 +1230,7 @@ A stop in the middle of a retry follows the same rule, because each attempt
 is a read of its own. An attempt that resume has not yet requested is never
 requested, and one that fq holds and has not shown is dropped like any other
 read not yet commanded. The data of a stopped scan leads to no further
-attempt, and no ``RETRY_FAIL`` pulses after the fault pulse.
+attempt, and a stopped RESUME never pulses ``RETRY_FAIL``.
 
 Reads and decoders
 ~~~~~~~~~~~~~~~~~~
@@ -1346,7 +1353,15 @@ cycles, with mt and mp the reads of the whole pass and Q1(c) the sum of
 mp(d) × D + mt(d) × B over the dies of channel c. For the example above at
 K = 3 this gives 4 × 6,015,104 + 495 = 24,060,911 cycles, which allows
 every read all four of its attempts. The seal check of one candidate makes at
-most 4 × (K + 1) full attempts, one at a time.
+most 4 × (K + 1) full attempts, one at a time, each within Tp.
+
+These bounds assume the worst for every read. A block whose pages decode at
+one shifted level pays for its retries on its first page only, because the
+remembered level carries the level to the next page and into pass 2, so a
+dump that has drifted block by block costs little more than one that has not.
+Pages of one block whose windows do not overlap are the expensive case. A
+page that decodes only at level 8 after one that decoded only at level 7
+starts at level 7 and takes all K + 1 attempts.
 
 At the flash ports this gives the following, for every build:
 
@@ -1394,8 +1409,8 @@ pages           N + 1 of the chosen generation, 0 when none
 Counters, 16 bits each, saturating, cleared when RESUME starts: erased
 pages, uncorrectable trailers, magic or header CRC failures, out-of-range
 headers, stale generations, conflicting duplicates, failed seal copies,
-uncorrectable chunks in pass 2, reads retried and reads recovered by a
-retry (see Read retry).
+uncorrectable chunks in pass 2, reads retried and reads that decoded only
+after a retry (see Read retry).
 
 The manifest has N + 1 entries, one per sequence number, each with a valid
 bit, the page type, an earlier-link bit set for pages of a link other than the

@@ -641,8 +641,9 @@ Window word                  Contents
                              refused.
 1024 + i, i < ``MAX_PAGES``  level word of manifest entry i: [3:0] level at which
                              the copy decoded, 0 for the default level and k for
-                             ``RETRY_OFFSETk``. It reads as zero whenever
-                             manifest entry i does.
+                             ``RETRY_OFFSETk``, and [15:8] the offset of that level
+                             as the table stood for the RESUME. It reads as zero
+                             whenever manifest entry i does.
 4096 + i, i < ``MAX_PAGES``  manifest entry for sequence number i of the chosen
                              generation: [31] valid, [30:28] page type, [27] page of
                              an earlier link of the chain, [26:0]
