@@ -405,7 +405,8 @@ module psb_fq_place
           die: target_die,
           block: die_block_r[target_r],
           page: die_page_r[target_r],
-          tag: FTAG_W'(target_r)
+          tag: FTAG_W'(target_r),
+          read_offset: '0
       };
 
   // lane header and read job

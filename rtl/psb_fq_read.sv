@@ -66,9 +66,10 @@ module psb_fq_read
   localparam int CW_COUNT_W = 5;
 
   typedef struct packed {
-    read_kind_e         kind;
-    logic [BLOCK_W-1:0] block;
-    logic [PAGE_W-1:0]  page;
+    read_kind_e          kind;
+    logic [BLOCK_W-1:0]  block;
+    logic [PAGE_W-1:0]   page;
+    logic [OFFSET_W-1:0] read_offset;
   } place_t;
 
   typedef struct packed {
@@ -291,7 +292,8 @@ module psb_fq_read
       place_r[req_slot] <= '{
           kind: i_rreq.kind,
           block: i_rreq.addr.block,
-          page: i_rreq.addr.page
+          page: i_rreq.addr.page,
+          read_offset: i_rreq.read_offset
       };
     end
     if (load) begin
@@ -301,7 +303,8 @@ module psb_fq_read
           die: DIE_W'(pick_slot),
           block: pick_place.block,
           page: pick_place.page,
-          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(pick_slot)})
+          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(pick_slot)}),
+          read_offset: pick_place.read_offset
       };
     end
   end

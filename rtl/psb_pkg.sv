@@ -30,6 +30,11 @@ package psb_pkg;
   localparam int PAGE_W = 9;
   localparam int FTAG_W = 8;
 
+  // read retry: levels 1 to RETRY_LEVELS are table offsets, 0 the default
+  localparam int RETRY_LEVELS = 8;
+  localparam int LEVEL_W = 4;
+  localparam int OFFSET_W = 8;
+
   // Host-side fields
   localparam int HOST_TAG_W = 64;
   localparam int STAMP_W = 32;
@@ -171,6 +176,7 @@ package psb_pkg;
     logic [BLOCK_W-1:0] block;
     logic [PAGE_W-1:0]  page;
     logic [FTAG_W-1:0]  tag;
+    logic [OFFSET_W-1:0] read_offset;
   } flash_cmd_t;
 
   typedef struct packed {
@@ -240,8 +246,9 @@ package psb_pkg;
   } read_kind_e;
 
   typedef struct packed {
-    flash_addr_t addr;
-    read_kind_e  kind;
+    flash_addr_t         addr;
+    read_kind_e          kind;
+    logic [OFFSET_W-1:0] read_offset;
   } read_req_t;
 
   // owner of each codeword at a decoder input, in decoder order
@@ -305,10 +312,11 @@ package psb_pkg;
     EV_REPEAT_DUMP = 24,
     EV_JOURNAL_TRUNC = 25,
     EV_PAGE_UNPLACED = 26,
-    EV_REPEAT_REFUSED = 27
+    EV_REPEAT_REFUSED = 27,
+    EV_RETRY_FAIL = 28
   } event_e;
   localparam int EVENTS = 32;
-  localparam int LISTED_EVENTS = EV_REPEAT_REFUSED + 1;
+  localparam int LISTED_EVENTS = EV_RETRY_FAIL + 1;
   localparam int EVENT_CODE_W = 5;
   localparam int LOG_TIME_W = 32;
 
@@ -364,6 +372,8 @@ package psb_pkg;
     logic [GEN_W-1:0]        gen_min;
     logic [GEN_W-1:0]        gen_max;
     logic [8:0]              scan_count;
+    logic [LEVEL_W-1:0]      retry_count;
+    logic [RETRY_LEVELS:1][OFFSET_W-1:0] retry_offset;
   } cfg_t;
 
 endpackage

@@ -66,7 +66,7 @@ module psb_regs
     input logic  [      GEN_W-1:0]                  i_resume_generation,
     input logic  [      GEN_W-1:0]                  i_resume_newest,
     input logic  [  SEQ_CNT_W-1:0]                  i_resume_pages,
-    input logic  [            7:0][           15:0] i_resume_counters,
+    input logic  [            9:0][           15:0] i_resume_counters,
 
     // event log arguments
     input logic [SHED_DOMAINS-1:0] i_shed_req,

@@ -121,7 +121,9 @@ module psb_regs_cfg
       bitmap_len: 32'd0,
       gen_min: 32'd0,
       gen_max: 32'hFFFF_FFFF,
-      scan_count: 9'd0
+      scan_count: 9'd0,
+      retry_count: '0,
+      retry_offset: '0
   };
 
   function automatic logic [APB_DATA_W-1:0] low_mask(int width);

@@ -60,7 +60,7 @@ module psb_resume
     output logic [         31:0]       o_status,
     output logic [    GEN_W-1:0]       o_generation,
     output logic [SEQ_CNT_W-1:0]       o_pages,
-    output logic [          7:0][15:0] o_counters,
+    output logic [ COUNTERS-1:0][15:0] o_counters,
     output logic [   EVENTS-1:0]       o_events,
     output logic [    GEN_W-1:0]       o_newest_gen
 );

@@ -185,7 +185,8 @@ module psb_resume_fetch
           ptype: want_r.ptype,
           earlier: want_r.earlier,
           addr: want_r.addr,
-          position: want_r.position
+          position: want_r.position,
+          level: '0
       };
 
   assign o_page_found = decide && !drop_r && pass && !stored_valid_r;

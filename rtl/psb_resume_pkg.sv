@@ -15,7 +15,7 @@ package psb_resume_pkg;
   localparam int TALLY_W = LIST_COUNT_W + PAGE_COUNT_W;
 
   // result counters
-  localparam int COUNTERS = 8;
+  localparam int COUNTERS = 10;
   localparam int COUNTER_W = 16;
 
   typedef enum logic [1:0] {
@@ -33,7 +33,9 @@ package psb_resume_pkg;
     CNT_STALE       = 4,
     CNT_CONFLICT    = 5,
     CNT_SEAL_FAIL   = 6,
-    CNT_CHUNK_FAIL  = 7
+    CNT_CHUNK_FAIL  = 7,
+    CNT_RETRIED     = 8,
+    CNT_RECOVERED   = 9
   } counter_e;
 
   // one walk record and one fetch slot for each die
@@ -84,6 +86,7 @@ package psb_resume_pkg;
     logic        earlier;
     flash_addr_t addr;
     position_t   position;
+    logic [LEVEL_W-1:0] level;
   } manifest_entry_t;
 
 endpackage

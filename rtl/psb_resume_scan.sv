@@ -84,7 +84,7 @@ module psb_resume_scan
     output logic [         31:0]       o_status,
     output logic [    GEN_W-1:0]       o_generation,
     output logic [SEQ_CNT_W-1:0]       o_pages,
-    output logic [          7:0][15:0] o_counters,
+    output logic [ COUNTERS-1:0][15:0] o_counters,
     output logic [   EVENTS-1:0]       o_events,
     output logic [    GEN_W-1:0]       o_newest_gen
 );
@@ -498,7 +498,7 @@ module psb_resume_scan
   assign o_busy = (state_r != S_IDLE);
   assign o_drain = stopping;
   assign o_rreq_valid = i_rst_n && (walk_rreq_valid || seal_valid_r);
-  assign o_rreq = seal_valid_r ? '{addr: seal_read_r, kind: RK_SEAL} : walk_rreq;
+  assign o_rreq = seal_valid_r ? '{addr: seal_read_r, kind: RK_SEAL, read_offset: '0} : walk_rreq;
   assign o_gen_min = gen_min_r;
   assign o_gen_max = gen_max_r;
   assign o_candidate = candidate;

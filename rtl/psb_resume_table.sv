@@ -246,7 +246,8 @@ module psb_resume_table
           ptype: i_record_type,
           earlier: i_record_earlier,
           addr: i_record_addr,
-          position: '0
+          position: '0,
+          level: '0
       };
     end else if (i_page_read || i_page_write) begin
       manifest_en = 1'b1;

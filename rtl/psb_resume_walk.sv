@@ -303,6 +303,7 @@ module psb_resume_walk
       rreq_r.addr.block <= die_block_r[pick];
       rreq_r.addr.page  <= die_page_r[pick];
       rreq_r.kind       <= die_page_read_r[pick] ? RK_PAGE : RK_TRAILER;
+      rreq_r.read_offset <= '0;
     end
   end
 

@@ -276,7 +276,7 @@ module psb_top
   logic        [      GEN_W-1:0]                  resume_generation;
   logic        [      GEN_W-1:0]                  resume_newest;
   logic        [  SEQ_CNT_W-1:0]                  resume_pages;
-  logic        [            7:0][           15:0] resume_counters;
+  logic        [           9:0][           15:0] resume_counters;
 
   assign events = pwrmon_events | seq_events | fence_events | wcq_events | rdma_events |
       fq_events | ckpt_events | resume_events;
