@@ -7,6 +7,8 @@ module psb_regs
   import psb_pkg::*;
   import psb_fq_pkg::POOL_LIST;
   import psb_resume_pkg::LIST_ENTRIES;
+  import psb_resume_pkg::CNT_RETRIED;
+  import psb_resume_pkg::CNT_RECOVERED;
 #(
     parameter int CHANNELS = 8,
     parameter int DIES     = 4,
@@ -69,18 +71,20 @@ module psb_regs
     input logic  [            9:0][           15:0] i_resume_counters,
 
     // event log arguments
-    input logic [SHED_DOMAINS-1:0] i_shed_req,
-    input logic [SHED_DOMAINS-1:0] i_shed_ack,
-    input logic                    i_rec_valid,
-    input logic [     ENTRY_W-1:0] i_rec_entry,
-    input logic [     CLASS_W-1:0] i_rec_class,
-    input logic                    i_rec_dump,
-    input logic                    i_axi_rvalid,
-    input logic                    i_axi_rlast,
-    input logic [    AXI_ID_W-1:0] i_axi_rid,
-    input logic                    i_done_take,
-    input logic                    i_done_placed,
-    input logic [       SEQ_W-1:0] i_done_seq,
+    input logic        [SHED_DOMAINS-1:0] i_shed_req,
+    input logic        [SHED_DOMAINS-1:0] i_shed_ack,
+    input logic                           i_rec_valid,
+    input logic        [     ENTRY_W-1:0] i_rec_entry,
+    input logic        [     CLASS_W-1:0] i_rec_class,
+    input logic                           i_rec_dump,
+    input logic                           i_axi_rvalid,
+    input logic                           i_axi_rlast,
+    input logic        [    AXI_ID_W-1:0] i_axi_rid,
+    input logic                           i_done_take,
+    input logic                           i_done_placed,
+    input logic        [       SEQ_W-1:0] i_done_seq,
+    input flash_addr_t                    i_retry_fail_addr,
+    input read_kind_e                     i_retry_fail_kind,
 
     // pool window, fq
     output logic                  o_pool_win_valid,
@@ -125,6 +129,8 @@ module psb_regs
   localparam logic [11:0] OFS_RESUME_NEWEST = 12'h074;
   localparam logic [11:0] OFS_DUMP_GENERATION = 12'h06C;
   localparam logic [11:0] OFS_DUMP_LINKS = 12'h070;
+  localparam logic [11:0] OFS_RESUME_RETRIED = 12'h078;
+  localparam logic [11:0] OFS_RESUME_RECOVERED = 12'h07C;
   localparam logic [11:0] OFS_JOURNAL_START = 12'h394;
   localparam logic [11:0] OFS_JOURNAL_END = 12'h398;
   localparam logic [11:0] OFS_JOURNAL_FULL = 12'h39C;
@@ -333,6 +339,8 @@ module psb_regs
       OFS_RESUME_NEWEST:     status_rdata = i_resume_newest;
       OFS_DUMP_GENERATION:   status_rdata = i_dump_generation;
       OFS_DUMP_LINKS:        status_rdata = i_dump_links;
+      OFS_RESUME_RETRIED:    status_rdata = APB_DATA_W'(i_resume_counters[CNT_RETRIED]);
+      OFS_RESUME_RECOVERED:  status_rdata = APB_DATA_W'(i_resume_counters[CNT_RECOVERED]);
       default: begin
         if (offset[11:5] == OFS_RESUME_COUNTER[11:5]) begin
           status_rdata = APB_DATA_W'(i_resume_counters[offset[4:2]]);
@@ -414,6 +422,7 @@ module psb_regs
     log_args[EV_REPEAT_DUMP]     = APB_DATA_W'(i_pages);
     log_args[EV_JOURNAL_TRUNC]   = APB_DATA_W'(i_pages);
     log_args[EV_PAGE_UNPLACED]   = APB_DATA_W'(unplaced_seq_r);
+    log_args[EV_RETRY_FAIL]      = {2'd0, i_retry_fail_kind, 1'b0, i_retry_fail_addr};
   end
 
   always_ff @(posedge i_clk) begin
@@ -721,6 +730,13 @@ module psb_regs
   a_refused_answer :
   assert property (p_refused_answer)
   else $error("psb_regs refused command without its answer");
+
+  property p_retry_fail_done;
+    @(posedge i_clk) disable iff (!i_rst_n) i_events[EV_RETRY_FAIL] |-> i_events[EV_RESUME_DONE];
+  endproperty
+  a_retry_fail_done :
+  assert property (p_retry_fail_done)
+  else $error("psb_regs retry failure without the RESUME_DONE pulse");
 `endif
 
 endmodule

@@ -72,6 +72,8 @@ module psb_regs_cfg
   localparam logic [11:0] OFS_GEN_MIN = 12'h400;
   localparam logic [11:0] OFS_GEN_MAX = 12'h404;
   localparam logic [11:0] OFS_SCAN_COUNT = 12'h408;
+  localparam logic [11:0] OFS_RETRY_COUNT = 12'h40C;
+  localparam logic [11:0] OFS_RETRY_OFFSET1 = 12'h420;
 
   // limits
   localparam int ADDR_HI_W = AXI_ADDR_W - 32;
@@ -81,6 +83,9 @@ module psb_regs_cfg
   // The filter difference has 13 signed bits, so a shift of 12 or more
   // rounds every rise to zero and the filter never follows the voltage up.
   localparam int IIR_SHIFT_MAX = 11;
+
+  // RETRY_OFFSET1 to RETRY_OFFSET8 fill one aligned block of 32 bytes
+  localparam int RETRY_BLOCK_LSB = 5;
 
   localparam logic [MAX_CHANNELS-1:0] CHAN_LEGAL = MAX_CHANNELS'((33'd1 << CHANNELS) - 1);
 
@@ -130,6 +135,29 @@ module psb_regs_cfg
     return (width >= APB_DATA_W) ? '1 : APB_DATA_W'((64'd1 << width) - 1);
   endfunction
 
+  // levels 1 to count of the table
+  function automatic logic [RETRY_LEVELS:1] levels_in_use(logic [LEVEL_W-1:0] count);
+    logic [RETRY_LEVELS:1] used;
+    for (int k = 1; k <= RETRY_LEVELS; k++) begin
+      used[k] = (32'(count) >= k);
+    end
+    return used;
+  endfunction
+
+  // Offset k is unusable when it is zero or repeats a lower level, so the
+  // table can be used up to the level below its lowest unusable offset.
+  function automatic logic [RETRY_LEVELS:1] offsets_unusable(
+      logic [RETRY_LEVELS:1][OFFSET_W-1:0] offsets);
+    logic [RETRY_LEVELS:1] unusable;
+    for (int k = 1; k <= RETRY_LEVELS; k++) begin
+      unusable[k] = (offsets[k] == '0);
+      for (int j = 1; j < k; j++) begin
+        if (offsets[j] == offsets[k]) unusable[k] = 1'b1;
+      end
+    end
+    return unusable;
+  endfunction
+
   // The write checks keep every single-field condition of a dump, which
   // leaves ARM the two enable masks that a write may clear.
   // verilator lint_off UNUSEDSIGNAL
@@ -150,6 +178,28 @@ module psb_regs_cfg
   logic [APB_DATA_W-1:0] field_mask;
   logic [APB_DATA_W-1:0] rdata;
   logic                  refused;
+
+  // retry table checks
+  logic [RETRY_LEVELS:1] retry_unusable;
+  logic [RETRY_LEVELS:1] retry_count_used;
+  logic [RETRY_LEVELS:1] retry_write_used;
+  logic [RETRY_LEVELS:1] retry_clash;
+  logic                  retry_offset_hit;
+  logic [   LEVEL_W-1:0] retry_level;
+
+  assign retry_unusable = offsets_unusable(cfg_r.retry_offset);
+  assign retry_count_used = levels_in_use(cfg_r.retry_count);
+  assign retry_write_used = levels_in_use(i_wdata[LEVEL_W-1:0]);
+  assign retry_offset_hit = (i_offset[11:RETRY_BLOCK_LSB] == OFS_RETRY_OFFSET1[11:RETRY_BLOCK_LSB]);
+  assign retry_level = LEVEL_W'(i_offset[RETRY_BLOCK_LSB-1:2]) + 1'b1;
+
+  // an offset written at level k against the other offsets in use
+  always_comb begin
+    for (int k = 1; k <= RETRY_LEVELS; k++) begin
+      retry_clash[k] = retry_count_used[k] && (32'(retry_level) != k) &&
+          (cfg_r.retry_offset[k] == i_wdata[OFFSET_W-1:0]);
+    end
+  end
 
   // decode, read and candidate write
   always_comb begin
@@ -371,8 +421,25 @@ module psb_regs_cfg
         rdata                  = APB_DATA_W'(cfg_r.scan_count);
         cfg_written.scan_count = i_wdata[$bits(cfg_r.scan_count)-1:0];
       end
+      OFS_RETRY_COUNT: begin
+        field_mask = low_mask($bits(cfg_r.retry_count));
+        range_bad = (i_wdata > APB_DATA_W'(RETRY_LEVELS)) ||
+            ((retry_unusable & retry_write_used) != '0);
+        rdata = APB_DATA_W'(cfg_r.retry_count);
+        cfg_written.retry_count = i_wdata[$bits(cfg_r.retry_count)-1:0];
+      end
 
-      default: hit = 1'b0;
+      default: begin
+        if (retry_offset_hit) begin
+          field_mask = low_mask(OFFSET_W);
+          range_bad = retry_count_used[retry_level] &&
+              ((i_wdata[OFFSET_W-1:0] == '0) || (retry_clash != '0));
+          rdata = APB_DATA_W'(cfg_r.retry_offset[retry_level]);
+          cfg_written.retry_offset[retry_level] = i_wdata[OFFSET_W-1:0];
+        end else begin
+          hit = 1'b0;
+        end
+      end
     endcase
   end
 
@@ -444,6 +511,15 @@ module psb_regs_cfg
   assert property (p_values_usable)
   else $error("psb_regs_cfg unusable value stored");
 
+  // every offset in use is nonzero and differs from the others
+  property p_retry_table_usable;
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(cfg_r.retry_count) <= RETRY_LEVELS) &&
+        ((retry_unusable & retry_count_used) == '0);
+  endproperty
+  a_retry_table_usable :
+  assert property (p_retry_table_usable)
+  else $error("psb_regs_cfg unusable retry table stored");
+
   // configuration moves only in IDLE, apart from the journal pointers
   property p_frozen_when_closed;
     @(posedge i_clk) disable iff (!i_rst_n) !i_open |=> (cfg_r.pg_enable == $past(
@@ -454,6 +530,10 @@ module psb_regs_cfg
         cfg_r.journal_size
     )) && (cfg_r.generation == $past(
         cfg_r.generation
+    )) && (cfg_r.retry_count == $past(
+        cfg_r.retry_count
+    )) && (cfg_r.retry_offset == $past(
+        cfg_r.retry_offset
     ));
   endproperty
   a_frozen_when_closed :

@@ -62,7 +62,11 @@ module psb_resume
     output logic [SEQ_CNT_W-1:0]       o_pages,
     output logic [ COUNTERS-1:0][15:0] o_counters,
     output logic [   EVENTS-1:0]       o_events,
-    output logic [    GEN_W-1:0]       o_newest_gen
+    output logic [    GEN_W-1:0]       o_newest_gen,
+
+    // read reported by RETRY_FAIL, held in its pulse cycle
+    output flash_addr_t o_retry_fail_addr,
+    output read_kind_e  o_retry_fail_kind
 );
 
   localparam int CRC_ADDR_W = $clog2(MAX_PAGES / 2);
@@ -243,6 +247,10 @@ module psb_resume
       .o_events          (o_events),
       .o_newest_gen      (o_newest_gen)
   );
+
+  // no read reported yet
+  assign o_retry_fail_addr = '0;
+  assign o_retry_fail_kind = RK_TRAILER;
 
   psb_resume_fetch u_fetch (
       .i_clk             (i_clk),

@@ -276,7 +276,9 @@ module psb_top
   logic        [      GEN_W-1:0]                  resume_generation;
   logic        [      GEN_W-1:0]                  resume_newest;
   logic        [  SEQ_CNT_W-1:0]                  resume_pages;
-  logic        [           9:0][           15:0] resume_counters;
+  logic        [            9:0][           15:0] resume_counters;
+  flash_addr_t                                    retry_fail_addr;
+  read_kind_e                                     retry_fail_kind;
 
   assign events = pwrmon_events | seq_events | fence_events | wcq_events | rdma_events |
       fq_events | ckpt_events | resume_events;
@@ -651,40 +653,42 @@ module psb_top
       .DECODERS (DECODERS),
       .MAX_PAGES(MAX_PAGES)
   ) u_resume (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_start     (resume_start),
-      .i_stop      (resume_stop),
-      .o_done      (resume_done),
-      .o_busy      (resume_busy),
-      .o_rreq_valid(rreq_valid),
-      .i_rreq_ready(rreq_ready),
-      .o_rreq      (rreq),
-      .i_read_idle (fq_read_idle),
-      .o_read_drop (read_drop),
-      .i_kind_valid(dec_kind_valid),
-      .o_kind_ready(dec_kind_ready),
-      .i_kind      (dec_kind),
-      .i_msg_valid (dec_msg_valid),
-      .o_msg_ready (dec_msg_ready),
-      .i_msg_data  (dec_msg_data),
-      .i_msg_last  (dec_msg_last),
-      .i_msg_fail  (dec_msg_fail),
-      .i_msg_nerr  (dec_msg_nerr),
-      .i_win_valid (scan_win_valid),
-      .o_win_ready (scan_win_ready),
-      .i_win_write (scan_win_write),
-      .i_win_addr  (scan_win_addr),
-      .i_win_wdata (scan_win_wdata),
-      .o_win_rvalid(scan_win_rvalid),
-      .o_win_rdata (scan_win_rdata),
-      .o_status    (resume_status),
-      .o_generation(resume_generation),
-      .o_pages     (resume_pages),
-      .o_counters  (resume_counters),
-      .o_events    (resume_events),
-      .o_newest_gen(resume_newest)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_start          (resume_start),
+      .i_stop           (resume_stop),
+      .o_done           (resume_done),
+      .o_busy           (resume_busy),
+      .o_rreq_valid     (rreq_valid),
+      .i_rreq_ready     (rreq_ready),
+      .o_rreq           (rreq),
+      .i_read_idle      (fq_read_idle),
+      .o_read_drop      (read_drop),
+      .i_kind_valid     (dec_kind_valid),
+      .o_kind_ready     (dec_kind_ready),
+      .i_kind           (dec_kind),
+      .i_msg_valid      (dec_msg_valid),
+      .o_msg_ready      (dec_msg_ready),
+      .i_msg_data       (dec_msg_data),
+      .i_msg_last       (dec_msg_last),
+      .i_msg_fail       (dec_msg_fail),
+      .i_msg_nerr       (dec_msg_nerr),
+      .i_win_valid      (scan_win_valid),
+      .o_win_ready      (scan_win_ready),
+      .i_win_write      (scan_win_write),
+      .i_win_addr       (scan_win_addr),
+      .i_win_wdata      (scan_win_wdata),
+      .o_win_rvalid     (scan_win_rvalid),
+      .o_win_rdata      (scan_win_rdata),
+      .o_status         (resume_status),
+      .o_generation     (resume_generation),
+      .o_pages          (resume_pages),
+      .o_counters       (resume_counters),
+      .o_events         (resume_events),
+      .o_newest_gen     (resume_newest),
+      .o_retry_fail_addr(retry_fail_addr),
+      .o_retry_fail_kind(retry_fail_kind)
   );
 
   psb_regs #(
@@ -753,6 +757,8 @@ module psb_top
       .i_done_take        (done_valid && done_ready),
       .i_done_placed      (done.placed),
       .i_done_seq         (done.seq),
+      .i_retry_fail_addr  (retry_fail_addr),
+      .i_retry_fail_kind  (retry_fail_kind),
       .o_pool_win_valid   (pool_win_valid),
       .i_pool_win_ready   (pool_win_ready),
       .o_pool_win_write   (pool_win_write),
