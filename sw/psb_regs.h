@@ -57,6 +57,8 @@
 #define PSB_REG_DUMP_GENERATION   0x006Cu
 #define PSB_REG_DUMP_LINKS        0x0070u
 #define PSB_REG_RESUME_NEWEST     0x0074u
+#define PSB_REG_RESUME_RETRIED    0x0078u
+#define PSB_REG_RESUME_RECOVERED  0x007Cu
 #define PSB_REG_RESUME_COUNTER(i) (0x0080u + 4u * (i))
 
 #define PSB_STATUS_MODE_SHIFT   0
@@ -90,6 +92,9 @@
 #define PSB_DUMP_PAGES_MASK     0x00001FFFu
 #define PSB_RESUME_PAGES_MASK   0x00001FFFu
 #define PSB_RESUME_COUNTER_MASK 0x0000FFFFu
+
+#define PSB_RESUME_RETRIED_MASK   0x0000FFFFu
+#define PSB_RESUME_RECOVERED_MASK 0x0000FFFFu
 
 #define PSB_DUMP_LINKS_COUNT_MASK  0x00000007u
 #define PSB_DUMP_LINKS_FIRST_SHIFT 16
@@ -139,6 +144,14 @@
 #define PSB_LOG_ARG_RESUME_MASK      0x000000FFu /* RESUME_DONE, RESUME_STOPPED */
 #define PSB_LOG_ARG_CAP_MASK         0x0000FFFFu /* HEALTH_DONE, HEALTH_ALARM */
 #define PSB_LOG_ARG_SEQ_MASK         0x00000FFFu /* PAGE_UNPLACED */
+#define PSB_LOG_ARG_FLASH_ADDR_MASK  0x07FFFFFFu /* RETRY_FAIL, as in the manifest */
+#define PSB_LOG_ARG_KIND_SHIFT       28          /* RETRY_FAIL */
+#define PSB_LOG_ARG_KIND_MASK        0x30000000u
+
+/* Read kinds in the RETRY_FAIL argument */
+#define PSB_READ_KIND_TRAILER 0u
+#define PSB_READ_KIND_SEAL    1u
+#define PSB_READ_KIND_PAGE    2u
 
 #define PSB_EV_FAULT           0
 #define PSB_EV_RETURN          1
@@ -168,13 +181,14 @@
 #define PSB_EV_JOURNAL_TRUNC   25
 #define PSB_EV_PAGE_UNPLACED   26
 #define PSB_EV_REPEAT_REFUSED  27
+#define PSB_EV_RETRY_FAIL      28
 #define PSB_EVENTS             32
 
 #define PSB_EV_BIT(e) (1u << (e))
 
 /* Every listed event is an interrupt source and keeps its event bit */
-#define PSB_EVENTS_LISTED 28
-#define PSB_IRQ_SOURCES   0x0FFFFFFFu
+#define PSB_EVENTS_LISTED 29
+#define PSB_IRQ_SOURCES   0x1FFFFFFFu
 
 /* Configuration, power monitor */
 #define PSB_REG_PG_ENABLE       0x0200u
@@ -222,9 +236,11 @@
 #define PSB_REG_BITMAP_LEN      0x03A8u
 
 /* Configuration, resume */
-#define PSB_REG_GEN_MIN    0x0400u
-#define PSB_REG_GEN_MAX    0x0404u
-#define PSB_REG_SCAN_COUNT 0x0408u
+#define PSB_REG_GEN_MIN         0x0400u
+#define PSB_REG_GEN_MAX         0x0404u
+#define PSB_REG_SCAN_COUNT      0x0408u
+#define PSB_REG_RETRY_COUNT     0x040Cu
+#define PSB_REG_RETRY_OFFSET(k) (0x041Cu + 4u * (k)) /* k from 1 to 8 */
 
 /* Configuration field masks, a write with a bit outside is refused */
 #define PSB_PG_ENABLE_MASK       0x00000003u
@@ -247,6 +263,8 @@
 #define PSB_ADDR_HI_MASK         0x000000FFu
 #define PSB_JOURNAL_FULL_MASK    0x00000001u
 #define PSB_SCAN_COUNT_MASK      0x000001FFu
+#define PSB_RETRY_COUNT_MASK     0x0000000Fu
+#define PSB_RETRY_OFFSET_MASK    0x000000FFu
 
 /* Configuration limits */
 #define PSB_PAGES_PER_BLOCK_MAX 512u
@@ -254,8 +272,13 @@
 #define PSB_BITMAP_LEN_MAX      65536u
 #define PSB_IIR_SHIFT_MAX       11u
 #define PSB_SCAN_COUNT_MAX      256u
+#define PSB_RETRY_LEVELS        8u
 /* base addresses (low words) must be multiples of PSB_RANGE_ALIGN, and the
    journal pointers must stay below JOURNAL_SIZE */
+/* RETRY_COUNT is at most PSB_RETRY_LEVELS, and the offsets in use (1 to
+   RETRY_COUNT) must be nonzero and distinct, so set the count to 0 before
+   rewriting the table and write it last. An offset is 8-bit two's
+   complement (-6 is 0xFA). */
 
 /* Reset values */
 #define PSB_RST_PG_ENABLE        0x3u
@@ -296,6 +319,8 @@
 #define PSB_RST_GEN_MIN          0u
 #define PSB_RST_GEN_MAX          0xFFFFFFFFu
 #define PSB_RST_SCAN_COUNT       0u
+#define PSB_RST_RETRY_COUNT      0u
+#define PSB_RST_RETRY_OFFSET     0u
 /* CHAN_ENABLE resets to (1 << CHANNELS) - 1 and DIES to the build's DIES */
 
 /* Pool window */
@@ -338,6 +363,10 @@
 #define PSB_MANIFEST_TYPE_MASK     0x70000000u
 #define PSB_MANIFEST_EARLIER_LINK  0x08000000u
 #define PSB_MANIFEST_ADDR_MASK     0x07FFFFFFu
+#define PSB_MANIFEST_LEVEL_WORD(i) (1024u + (i))
+#define PSB_MANIFEST_LEVEL_MASK    0x0000000Fu
+#define PSB_MANIFEST_OFFSET_SHIFT  8u
+#define PSB_MANIFEST_OFFSET_MASK   0x0000FF00u
 
 /* RESUME_STATUS fields */
 #define PSB_RESUME_RESULT_MASK      0x00000003u
