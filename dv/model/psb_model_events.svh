@@ -94,7 +94,7 @@ endclass
 // Event log
 
 localparam int MODEL_LOG_DEPTH = 64;
-localparam int MODEL_EVENTS = 28;
+localparam int MODEL_EVENTS = LISTED_EVENTS;
 
 typedef struct {
   bit [4:0]  code;

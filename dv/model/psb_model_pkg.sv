@@ -91,11 +91,14 @@ package psb_model_pkg;
     int unsigned block;
   } scan_block_t;
 
+  // retry_offset[k] is RETRY_OFFSETk, used up to retry_count
   typedef struct {
-    int unsigned pages_per_block;
-    bit [31:0]   gen_min;
-    bit [31:0]   gen_max;
-    int unsigned max_pages;
+    int unsigned                          pages_per_block;
+    bit [31:0]                            gen_min;
+    bit [31:0]                            gen_max;
+    int unsigned                          max_pages;
+    int unsigned                          retry_count;
+    bit [RETRY_LEVELS:1][OFFSET_W-1:0]    retry_offset;
   } resume_cfg_t;
 
   typedef enum int {
@@ -106,8 +109,12 @@ package psb_model_pkg;
     RC_STALE = 4,
     RC_DUPLICATE = 5,
     RC_SEAL_BAD = 6,
-    RC_CHUNK_BAD = 7
+    RC_CHUNK_BAD = 7,
+    RC_RETRIED = 8,
+    RC_RECOVERED = 9
   } resume_counter_e;
+
+  localparam int RESUME_COUNTERS = 10;
 
   typedef enum int {
     TR_ERASED,
@@ -129,10 +136,43 @@ package psb_model_pkg;
     WALK_PASS2
   } walk_kind_e;
 
+  // One read command of a walk. A read that is retried gives one of these
+  // for each attempt.
   typedef struct {
-    bit        full;
-    bit [26:0] addr;
+    bit                full;
+    bit [26:0]         addr;
+    bit [OFFSET_W-1:0] offset;
   } model_read_t;
+
+  // An accepted seal trailer of pass 1 and the level it decoded at
+  typedef struct {
+    bit [31:0] generation;
+    bit [26:0] addr;
+    int        position;
+    int        level;
+  } seal_trailer_t;
+
+  // Read kinds in the RETRY_FAIL argument
+  typedef enum int {
+    RK_TRAILER = 0,
+    RK_SEAL = 1,
+    RK_PAGE = 2
+  } read_kind_t;
+
+  // Read-level drift of one page: it decodes at the offsets within width of
+  // center and at no others
+  typedef struct {
+    int center;
+    int width;
+  } drift_t;
+
+  // Raw bit errors of a drifted codeword: at most DRIFT_INSIDE inside the
+  // window, and outside it at least DRIFT_OUTSIDE, DRIFT_SLOPE more for
+  // every unit of offset further out, up to DRIFT_MOST
+  localparam int DRIFT_INSIDE = 6;
+  localparam int DRIFT_OUTSIDE = 2 * BCH_T + 8;
+  localparam int DRIFT_SLOPE = 4;
+  localparam int DRIFT_MOST = 400;
 
   // Model functions, kept in a class so that the simulator compiles each
   // one once instead of inlining it at every call
@@ -524,9 +564,16 @@ package psb_model_pkg;
 
   // Resume
 
-  // A page image as read back from flash, or nothing for an erased page
+  // A page image as read back from flash, or nothing for an erased page.
+  // A page with a drift reads with raw bit errors in every codeword that
+  // depend only on the address, the codeword, the offset and drift_seed, so
+  // one offset always returns the same data. Without a drift a page reads
+  // the same at every offset. An erased page with a drift is a
+  // program-disturbed one, whose errors are zero bits.
   class flash_image;
     beat_t pages[bit [26:0]][];
+    drift_t drift[bit [26:0]];
+    bit [63:0] drift_seed = 64'h5EED_D81F_7000_0001;
 
     function bit [26:0] addr_of(int chan, int die, int block, int page);
       return {4'(chan), 2'(die), 12'(block), 9'(page)};
@@ -536,6 +583,59 @@ package psb_model_pkg;
       beats = new[PAGE_BEATS];
       if (pages.exists(addr)) beats = pages[addr];
       else foreach (beats[index]) beats[index] = '1;
+    endfunction
+
+    static function bit [63:0] mix(bit [63:0] value);
+      value = value + 64'h9E37_79B9_7F4A_7C15;
+      value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return value ^ (value >> 31);
+    endfunction
+
+    function bit [63:0] drift_hash(bit [26:0] addr, int codeword, bit [OFFSET_W-1:0] offset,
+                                   int draw);
+      return mix(drift_seed ^ {8'h0, 16'(draw), 27'(addr), 5'(codeword), offset});
+    endfunction
+
+    // Raw bit errors of one codeword at one offset
+    function int drift_errors(bit [26:0] addr, int codeword, bit [OFFSET_W-1:0] offset);
+      int distance;
+      int errors;
+      bit [63:0] hash;
+      if (!drift.exists(addr)) return 0;
+      distance = int'($signed(offset)) - drift[addr].center;
+      if (distance < 0) distance = -distance;
+      hash = drift_hash(addr, codeword, offset, 0);
+      if (distance <= drift[addr].width) return int'(hash % (DRIFT_INSIDE + 1));
+      errors = DRIFT_OUTSIDE + DRIFT_SLOPE * (distance - drift[addr].width - 1) + int'(hash % 8);
+      return (errors > DRIFT_MOST) ? DRIFT_MOST : errors;
+    endfunction
+
+    // The page as a read at the offset returns it
+    function void read_at(bit [26:0] addr, bit [OFFSET_W-1:0] offset, ref beat_t beats[]);
+      read(addr, beats);
+      if (!drift.exists(addr)) return;
+      for (int codeword = 0; codeword <= CHUNKS; codeword++) begin
+        bit flipped[int];
+        int bits;
+        int errors;
+        int draw;
+        bits = ((codeword == CHUNKS) ? TRAILER_MSG_BITS : CHUNK_MSG_BITS) + PARITY;
+        errors = drift_errors(addr, codeword, offset);
+        draw = 1;
+        while (flipped.num() < errors) begin
+          int position;
+          position = int'(drift_hash(addr, codeword, offset, draw) % bits);
+          draw++;
+          if (flipped.exists(position)) continue;
+          flipped[position] = 1;
+          beats[codeword*CODEWORD_BEATS+position/64][position%64] ^= 1'b1;
+        end
+      end
+    endfunction
+
+    function void set_drift(bit [26:0] addr, int center, int width);
+      drift[addr] = '{center, width};
     endfunction
   endclass
 
@@ -553,8 +653,8 @@ package psb_model_pkg;
       total = 0;
     endfunction
 
-    function void add(bit full, bit [26:0] addr);
-      reads[int'(addr[26:21])].push_back('{full, addr});
+    function void add(bit full, bit [26:0] addr, bit [OFFSET_W-1:0] offset = 0);
+      reads[int'(addr[26:21])].push_back('{full, addr, offset});
       total++;
     endfunction
 
@@ -568,27 +668,67 @@ package psb_model_pkg;
   endclass
 
   class model_resume;
-    model_walk          walks       [ $];
-    int                 result;
-    bit                 fell_back;
-    int                 seal_copies;
-    bit          [31:0] generation;
-    bit          [31:0] newest;
-    int                 pages;
-    int unsigned        counter     [ 8];
-    bit                 valid       [];
-    bit          [ 7:0] ptype       [];
-    bit                 earlier     [];
-    bit          [26:0] addr        [];
+    model_walk                                walks       [ $];
+    int                                       result;
+    bit                                       fell_back;
+    int                                       seal_copies;
+    bit          [                      31:0] generation;
+    bit          [                      31:0] newest;
+    int                                       pages;
+    int unsigned                              counter     [RESUME_COUNTERS];
+    bit                                       valid       [];
+    bit          [                       7:0] ptype       [];
+    bit                                       earlier     [];
+    bit          [                      26:0] addr        [];
+    int                                       level       [];
+    bit          [RETRY_LEVELS:1][OFFSET_W-1:0] retry_offset;
+
+    // The failed read that RETRY_FAIL names: the lowest key of position,
+    // phase and kind
+    bit                                       retry_fail;
+    longint                                   fail_key;
+    bit          [                      26:0] fail_addr;
+    read_kind_t                               fail_kind;
 
     function void count(resume_counter_e which);
       if (counter[which] != 16'hFFFF) counter[which]++;
+    endfunction
+
+    // Retry counters of one read that was not erased
+    function void count_attempts(int attempts, bit decoded);
+      if (attempts > 1) count(RC_RETRIED);
+      if (attempts > 1 && decoded) count(RC_RECOVERED);
+    endfunction
+
+    // A read retried that decoded at no attempt. The phase is 0 for pass 1,
+    // then 1 + 2c for the seal check and 2 + 2c for pass 2 of candidate c.
+    function void failed_read(int position, int phase, bit full, bit [26:0] where,
+                              read_kind_t kind);
+      longint key;
+      key = longint'(position) * 16 + phase * 2 + int'(full);
+      if (retry_fail && key >= fail_key) return;
+      retry_fail = 1;
+      fail_key = key;
+      fail_addr = where;
+      fail_kind = kind;
+    endfunction
+
+    function bit [31:0] retry_fail_arg();
+      return {2'b00, 2'(fail_kind), 1'b0, fail_addr};
     endfunction
 
     // Scan window word of manifest entry page
     function bit [31:0] manifest_word(int page);
       if (result != 1 || page >= pages || !valid[page]) return 0;
       return {1'b1, 3'(ptype[page]), earlier[page], addr[page]};
+    endfunction
+
+    // Level word at window word 1,024 + page
+    function bit [31:0] level_word(int page);
+      bit [OFFSET_W-1:0] offset;
+      if (manifest_word(page) == 0) return 0;
+      offset = (level[page] == 0) ? '0 : retry_offset[level[page]];
+      return {16'h0, offset, 4'h0, 4'(level[page])};
     endfunction
   endclass
 

@@ -370,6 +370,140 @@ module tb_psb_model;
                  RP_REPEAT);
   endfunction
 
+  function automatic resume_cfg_t plain_resume_config();
+    resume_cfg_t rcfg;
+    rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768,
+             retry_count: 0, retry_offset: '0};
+    return rcfg;
+  endfunction
+
+  // Offsets commanded on one die of a walk, as text
+  function automatic string walk_offsets(model_walk walk, int place);
+    string text;
+    text = "";
+    if (!walk.reads.exists(place)) return text;
+    foreach (walk.reads[place][index])
+      text = $sformatf("%s %0d:%0d%s", text, walk.reads[place][index].addr[8:0],
+                       int'($signed(walk.reads[place][index].offset)),
+                       walk.reads[place][index].full ? "F" : "T");
+    return text.substr(1, text.len() - 1);
+  endfunction
+
+  // The examples of the read retry specification with the table -6, +6, -12
+  function automatic void retry_cases();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+    flash_image image;
+    scan_block_t scan[$];
+    resume_cfg_t rcfg;
+    model_resume outcome;
+    int order[$];
+    string text;
+    beat_t beats[];
+
+    rcfg = plain_resume_config();
+    rcfg.retry_count = 3;
+    rcfg.retry_offset[1] = 8'hFA;
+    rcfg.retry_offset[2] = 8'h06;
+    rcfg.retry_offset[3] = 8'hF4;
+
+    // orders of levels from levels 0 and 2
+    psb_model::level_order(rcfg, 0, order);
+    text = "";
+    foreach (order[index])
+      text = {text, $sformatf(" %0d", int'($signed(psb_model::level_offset(rcfg, order[index]))))};
+    if (text != " 0 -6 6 -12") fail_case($sformatf("order from level 0:%s", text));
+    else checked++;
+    psb_model::level_order(rcfg, 2, order);
+    text = "";
+    foreach (order[index])
+      text = {text, $sformatf(" %0d", int'($signed(psb_model::level_offset(rcfg, order[index]))))};
+    if (text != " 6 0 -6 -12") fail_case($sformatf("order from level 2:%s", text));
+    else checked++;
+
+    // page table preference: X (entry 3, page 7) against Y (entry 9, page 1)
+    expect_value("X at level 2 against Y at 0", psb_model::better_copy(2, 3 * 512 + 7, 0, 9 * 512 + 1), 0);
+    expect_value("Y at level 0 against X at 2", psb_model::better_copy(0, 9 * 512 + 1, 2, 3 * 512 + 7), 1);
+    expect_value("X against Y, both at 0", psb_model::better_copy(0, 3 * 512 + 7, 0, 9 * 512 + 1), 1);
+    expect_value("X at 2 against Y at 1", psb_model::better_copy(2, 3 * 512 + 7, 1, 9 * 512 + 1), 1);
+
+    // The entry of the remembered level example: pages 0 and 2 decode only
+    // at +6, page 1 only at the default and page 3 is erased. The dump is
+    // two tag pages and the seal.
+    cfg = chain_config();
+    cfg.journal_start = 0;
+    cfg.journal_end = 0;
+    cfg.bitmap_len = 0;
+    dump  = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("retry dump pages", dump.n + 1, 3);
+    image = new();
+    for (int seq = 0; seq <= dump.n; seq++) begin
+      dump.pages[seq].encode(beats);
+      image.pages[image.addr_of(1, 2, 40, seq)] = beats;
+    end
+    image.set_drift(image.addr_of(1, 2, 40, 0), 6, 2);
+    image.set_drift(image.addr_of(1, 2, 40, 1), 0, 2);
+    image.set_drift(image.addr_of(1, 2, 40, 2), 6, 2);
+    scan.push_back('{1, 2, 40});
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("retry entry, result", outcome.result, 1);
+    expect_value("retry entry, walks", outcome.walks.size(), 3);
+    if (outcome.walks.size() == 3) begin
+      text = walk_offsets(outcome.walks[0], 6);
+      if (text != "0:0T 0:-6T 0:6T 1:6T 1:0T 2:0T 2:-6T 2:6T 3:6T 3:0T")
+        fail_case($sformatf("retry entry, pass 1 reads %s", text));
+      else checked++;
+      text = walk_offsets(outcome.walks[1], 6);
+      if (text != "2:6F") fail_case($sformatf("retry entry, seal check reads %s", text));
+      else checked++;
+      text = walk_offsets(outcome.walks[2], 6);
+      if (text != "0:6T 0:6F 1:6T 1:0T 1:0F 2:0T 2:-6T 2:6T 3:6T 3:0T")
+        fail_case($sformatf("retry entry, pass 2 reads %s", text));
+      else checked++;
+    end
+    expect_value("retry entry, erased", outcome.counter[RC_ERASED], 1);
+    expect_value("retry entry, retried", outcome.counter[RC_RETRIED], 5);
+    expect_value("retry entry, recovered", outcome.counter[RC_RECOVERED], 5);
+    expect_value("retry entry, RETRY_FAIL", outcome.retry_fail, 0);
+    if (outcome.result == 1) begin
+      expect_value("retry entry, level word 0", outcome.level_word(0), 32'h0602);
+      expect_value("retry entry, level word 1", outcome.level_word(1), 32'h0000);
+      expect_value("retry entry, level word of the seal", outcome.level_word(2), 32'h0602);
+      expect_value("retry entry, level word past the seal", outcome.level_word(3), 0);
+    end
+
+    // Seal copies A (start level 2) and B (start level 0): A passes only at
+    // level 2 and B at the default, so A is read and kept, then B is used.
+    // Page 0 has a copy at level 2 in A's block, ahead of the one at the
+    // default level, which the page table takes.
+    image.set_drift(image.addr_of(1, 2, 40, 0), 0, 2);
+    image.pages[image.addr_of(3, 0, 41, 0)] = image.pages[image.addr_of(1, 2, 40, 2)];
+    image.set_drift(image.addr_of(1, 2, 40, 2), 0, 2);
+    image.set_drift(image.addr_of(3, 0, 41, 0), 6, 2);
+    image.pages[image.addr_of(3, 0, 41, 1)] = image.pages[image.addr_of(1, 2, 40, 0)];
+    image.set_drift(image.addr_of(3, 0, 41, 1), 6, 2);
+    scan.push_front('{3, 0, 41});
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("seal example, result", outcome.result, 1);
+    expect_value("seal example, copies read", outcome.seal_copies, 2);
+    expect_value("seal example, failed copies", outcome.counter[RC_SEAL_BAD], 0);
+    if (outcome.result == 1) begin
+      expect_value("seal example, seal used", outcome.addr[2], image.addr_of(1, 2, 40, 2));
+      expect_value("seal example, page 0 from the default level", outcome.addr[0],
+                   image.addr_of(1, 2, 40, 0));
+    end
+
+    // Without a retry the two pages drifted to +6 are uncorrectable
+    rcfg.retry_count = 0;
+    outcome = psb_model::predict_resume(image, scan, rcfg);
+    expect_value("no retry, result", outcome.result, 1);
+    expect_value("no retry, retried", outcome.counter[RC_RETRIED], 0);
+    expect_value("no retry, uncorrectable", outcome.counter[RC_UNCORRECTABLE], 2);
+    expect_value("no retry, seal copies", outcome.seal_copies, 1);
+  endfunction
+
   // Pages of a chain on flash, three per block, block 20 + generation
   function automatic void place_pages(flash_image image, model_dump dump,
                                       inout scan_block_t scan[$], output bit [26:0] seal_addr);
@@ -422,7 +556,7 @@ module tb_psb_model;
     dump  = psb_model::predict_dump(cfg, entries, errors);
     image = new();
     place_pages(image, dump, base, seal_addr);
-    rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768};
+    rcfg = plain_resume_config();
     outcome = psb_model::predict_resume(image, base, rcfg);
     expect_value("copies, plain result", outcome.result, 1);
     expect_value("copies, plain walks", outcome.walks.size(), 3);
@@ -507,7 +641,7 @@ module tb_psb_model;
     cfg.forced_count = 10;
     dumps[1] = psb_model::predict_repeat(dumps[0], cfg, entries, errors);
     image = new();
-    rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768};
+    rcfg = plain_resume_config();
     place_pages(image, dumps[0], scan, seal_addr[0]);
     place_pages(image, dumps[1], scan, seal_addr[1]);
     expect_value("G pages", dumps[0].n + 1, 7);
@@ -712,7 +846,7 @@ module tb_psb_model;
         end
         for (int chan = 0; chan < 3; chan++) scan.push_back('{chan, dump, 10});
       end
-      rcfg = '{pages_per_block: 16, gen_min: 0, gen_max: 32'hFFFF_FFFF, max_pages: 768};
+      rcfg = plain_resume_config();
 
       outcome = psb_model::predict_resume(image, scan, rcfg);
       if (outcome.result != 1 || outcome.generation != 4 || outcome.fell_back ||
@@ -751,6 +885,7 @@ module tb_psb_model;
     example_chain();
     resume_chain();
     resume_copies();
+    retry_cases();
 
     if (checked == 0) fail_case("no vectors");
     if (errors == 0) $display("model_check: PASS (%0d vectors)", checked);
