@@ -152,18 +152,13 @@ package psb_model_pkg;
     int        level;
   } seal_trailer_t;
 
-  // Read kinds in the RETRY_FAIL argument
-  typedef enum int {
-    RK_TRAILER = 0,
-    RK_SEAL = 1,
-    RK_PAGE = 2
-  } read_kind_t;
-
-  // Read-level drift of one page: it decodes at the offsets within width of
-  // center and at no others
+  // Read-level drift of one page: its trailer codeword decodes at the
+  // offsets within width of center and at no others, and its chunks do the
+  // same around center + chunk_shift
   typedef struct {
     int center;
     int width;
+    int chunk_shift;
   } drift_t;
 
   // Raw bit errors of a drifted codeword: at most DRIFT_INSIDE inside the
@@ -604,6 +599,7 @@ package psb_model_pkg;
       bit [63:0] hash;
       if (!drift.exists(addr)) return 0;
       distance = int'($signed(offset)) - drift[addr].center;
+      if (codeword < CHUNKS) distance -= drift[addr].chunk_shift;
       if (distance < 0) distance = -distance;
       hash = drift_hash(addr, codeword, offset, 0);
       if (distance <= drift[addr].width) return int'(hash % (DRIFT_INSIDE + 1));
@@ -634,8 +630,8 @@ package psb_model_pkg;
       end
     endfunction
 
-    function void set_drift(bit [26:0] addr, int center, int width);
-      drift[addr] = '{center, width};
+    function void set_drift(bit [26:0] addr, int center, int width, int chunk_shift = 0);
+      drift[addr] = '{center, width, chunk_shift};
     endfunction
   endclass
 
@@ -688,7 +684,7 @@ package psb_model_pkg;
     bit                                       retry_fail;
     longint                                   fail_key;
     bit          [                      26:0] fail_addr;
-    read_kind_t                               fail_kind;
+    read_kind_e                               fail_kind;
 
     function void count(resume_counter_e which);
       if (counter[which] != 16'hFFFF) counter[which]++;
@@ -703,7 +699,7 @@ package psb_model_pkg;
     // A read retried that decoded at no attempt. The phase is 0 for pass 1,
     // then 1 + 2c for the seal check and 2 + 2c for pass 2 of candidate c.
     function void failed_read(int position, int phase, bit full, bit [26:0] where,
-                              read_kind_t kind);
+                              read_kind_e kind);
       longint key;
       key = longint'(position) * 16 + phase * 2 + int'(full);
       if (retry_fail && key >= fail_key) return;

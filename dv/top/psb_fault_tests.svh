@@ -99,7 +99,7 @@ task automatic test_regs_cases();
   u_apb.expect_read(REG_EVENT_COUNT0 + 16'(4 * EV_CMD_REFUSED), 0);
   if (irq) tb_error("interrupt raised with IRQ_ENABLE zero");
   u_apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h0FFF_FFFF);
+  u_apb.expect_read(REG_IRQ_ENABLE, 32'h1FFF_FFFF);
   wait_cycles(3);
   if (!irq) tb_error("interrupt low with CMD_REFUSED pending and enabled");
   u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF & ~(32'h1 << EV_CMD_REFUSED));
@@ -773,6 +773,9 @@ int cut_kinds[string];
 bit cut_block_up;
 int cut_seed;
 
+// With +retry_drift the trials resume with retry on and drifted blocks
+bit cut_drift;
+
 function automatic string page_type_name(int ptype);
   case (ptype)
     PT_DATA: return "data";
@@ -1163,12 +1166,19 @@ function automatic model_dump cut_expected(model_dump dump, model_dump first,
   return expected;
 endfunction
 
-// Resume's result, generation, pages, counters and manifest against the model
+// Resume's result, generation, pages, counters, manifest and RETRY_FAIL
+// against the model. The block was reset before the RESUME, so the event
+// count holds this RESUME's pulses only.
 task automatic compare_resume(model_resume expected, output int misses, output string seen);
   bit [31:0] value;
   bit [31:0] word;
   misses = 0;
   seen   = "";
+  u_apb.read(REG_EVENT_COUNT0 + 16'(4 * EV_RETRY_FAIL), value);
+  if (value != 32'(expected.retry_fail)) begin
+    misses++;
+    seen = $sformatf("%s RETRY_FAIL count %0d (model %0d)", seen, value, expected.retry_fail);
+  end
   u_apb.read(REG_RESUME_STATUS, value);
   if (value[1:0] != 2'(expected.result) || value[2] != expected.fell_back ||
       (expected.result == 1 && value[7:4] != 4'(expected.seal_copies))) begin
@@ -1199,8 +1209,8 @@ task automatic compare_resume(model_resume expected, output int misses, output s
     misses++;
     seen = $sformatf("%s pages %0d (model %0d)", seen, value, expected.pages);
   end
-  for (int counter = 0; counter < 8; counter++) begin
-    u_apb.read(REG_RESUME_COUNTER0 + 16'(4 * counter), value);
+  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+    u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter]) begin
       misses++;
       seen = $sformatf("%s counter %0d %0d (model %0d)", seen, counter, value,
@@ -1209,10 +1219,16 @@ task automatic compare_resume(model_resume expected, output int misses, output s
   end
   for (int page = 0; page < expected.pages + 2; page++) begin
     word = expected.manifest_word(page);
-    u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
+    u_apb.read(SCAN_BASE + 16'(4 * (WINDOW_MANIFEST + page)), value);
     if (value != word) begin
       misses++;
       seen = $sformatf("%s manifest %0d %h (model %h)", seen, page, value, word);
+    end
+    word = expected.level_word(page);
+    u_apb.read(SCAN_BASE + 16'(4 * (WINDOW_LEVEL + page)), value);
+    if (value != word) begin
+      misses++;
+      seen = $sformatf("%s level word %0d %h (model %h)", seen, page, value, word);
     end
   end
 endtask
@@ -1400,6 +1416,7 @@ task automatic power_cut_trial(int trial, cut_setup_t setup, cut_point_t cut,
   u_pmic.power_up();
   reset_block();
   wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  if (cut_drift) drift_cut_blocks(list);
   load_scan(list);
   expected = psb_model::predict_resume(store, list, resume_config());
   start_resume();
@@ -1476,7 +1493,9 @@ task automatic test_power_cut();
   if (!$value$plusargs("trials=%d", trials)) trials = 20;
   if (!$value$plusargs("max_misses=%d", max_misses)) max_misses = 0;
   cut_seed = run_seed();
-  $display("power_cut: seed %0d, trials %0d on from %0d", cut_seed, trials, first);
+  cut_drift = $test$plusargs("retry_drift");
+  $display("power_cut: seed %0d, trials %0d on from %0d%s", cut_seed, trials, first,
+           cut_drift ? ", retry on with drifted blocks" : "");
   flash_prog_time   = 400;
   flash_prog_jitter = 100;
   default_config();

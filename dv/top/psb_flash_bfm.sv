@@ -25,10 +25,11 @@ module psb_flash_bfm
 );
 
   typedef struct {
-    bit [26:0] addr;
-    bit [7:0]  tag;
-    bit        trailer_only;
-    longint    ready_at;
+    bit [26:0]         addr;
+    bit [7:0]          tag;
+    bit                trailer_only;
+    bit [OFFSET_W-1:0] offset;
+    longint            ready_at;
   } read_op_t;
 
   typedef struct {
@@ -94,12 +95,15 @@ module psb_flash_bfm
   endfunction
 
   // Leave what a failed program might: nothing, a page whose trailer still
-  // decodes but whose payload does not, or noise
+  // decodes but whose payload does not, noise, or the page with shifted
+  // levels
   function automatic void leave_failed(bit [26:0] addr, int die, input fail_mode_e mode);
     int chunk;
     if (mode == FAIL_ERASED) return;
     page_copy = die_data[die];
-    if (mode == FAIL_DAMAGED) begin
+    if (mode == FAIL_SHIFTED) begin
+      store.set_drift(addr, fail_shift_center, fail_shift_width);
+    end else if (mode == FAIL_DAMAGED) begin
       chunk = stream.range(CHUNKS - 1, 0);
       for (int flip = 0; flip < 64; flip++) begin
         int position;
@@ -298,6 +302,9 @@ module psb_flash_bfm
         case (i_cmd.op)
           FOP_PROGRAM: begin
             prog_rec_t record;
+            if (i_cmd.read_offset != 0)
+              tb_error($sformatf("program of %s carries read offset %h", addr_text(addr),
+                                 i_cmd.read_offset));
             record = '{default: 0};
             record.chan = CHAN;
             record.addr = addr;
@@ -332,7 +339,7 @@ module psb_flash_bfm
             int read_time;
             read_time = flash_chan_read_time.exists(CHAN) ? flash_chan_read_time[CHAN] :
                 flash_read_time;
-            reads.push_back('{addr, i_cmd.tag, i_cmd.op == FOP_READ_TRAILER,
+            reads.push_back('{addr, i_cmd.tag, i_cmd.op == FOP_READ_TRAILER, i_cmd.read_offset,
                             longint'(cycle) + read_time});
             reads_issued++;
             if (i_cmd.op == FOP_READ_PAGE) full_reads_issued++;
@@ -425,7 +432,7 @@ module psb_flash_bfm
       if (!reading && reads.size() != 0 && cycle >= reads[0].ready_at) begin
         read_op_t op;
         op = reads.pop_front();
-        store.read(op.addr, page_buffer);
+        store.read_at(op.addr, op.offset, page_buffer);
         if (op.trailer_only) begin
           read_beats = new[TRAILER_BEATS];
           foreach (read_beats[index]) read_beats[index] = page_buffer[CHUNKS*CODEWORD_BEATS+index];

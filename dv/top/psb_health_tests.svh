@@ -724,7 +724,7 @@ task automatic test_log_irq();
   default_config();
   health_bring_up(400.0, 256, 64);
   u_apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h0FFF_FFFF);
+  u_apb.expect_read(REG_IRQ_ENABLE, 32'h1FFF_FFFF);
   u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   u_apb.write(REG_IRQ_ENABLE, 0);
 

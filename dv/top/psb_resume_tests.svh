@@ -2,6 +2,9 @@
 
 scan_block_t scan[$];
 
+// Log entries drained after the last RESUME
+log_record_t resume_log[$];
+
 `ifdef PSB_LARGE
 localparam int RESUME_DECODERS = 2;
 `else
@@ -38,9 +41,10 @@ localparam int PORT_GAP = 8;
 // Flash reads at the ports
 
 typedef struct {
-  bit [26:0]       addr;
-  bit              full;
-  longint unsigned command;
+  bit [26:0]         addr;
+  bit                full;
+  bit [OFFSET_W-1:0] offset;
+  longint unsigned   command;
   longint unsigned first_valid;
   longint unsigned first_beat;
   longint unsigned last_beat;
@@ -100,7 +104,8 @@ always @(posedge clk) begin
         index = port_reads.size();
         port_reads.push_back('{flash_addr(chan, fc_cmd[chan].die, fc_cmd[chan].block,
                                           fc_cmd[chan].page),
-                               fc_cmd[chan].op == FOP_READ_PAGE, cycle, 0, 0, 0, 0, 0, 0});
+                               fc_cmd[chan].op == FOP_READ_PAGE, fc_cmd[chan].read_offset, cycle,
+                               0, 0, 0, 0, 0, 0});
         port_beat_wait[chan].push_back(index);
         port_status_wait[chan*256+int'(fc_cmd[chan].tag)].push_back(index);
       end
@@ -149,8 +154,9 @@ typedef struct {
 } scan_step_t;
 
 typedef struct {
-  bit [26:0] addr;
-  bit        full;
+  bit [26:0]         addr;
+  bit                full;
+  bit [OFFSET_W-1:0] offset;
 } die_read_t;
 
 // Trailer reads of each die in one pass, in the die's order
@@ -158,6 +164,8 @@ scan_step_t scan_steps[int][$];
 bit scan_have_gen;
 bit [31:0] scan_newest;
 
+// A trailer read is retried from its entry's level, and the verdict is that
+// of the read, not of one attempt
 function automatic void predict_scan_walk(scan_block_t list[$]);
   resume_cfg_t settings;
   settings = resume_config();
@@ -165,15 +173,19 @@ function automatic void predict_scan_walk(scan_block_t list[$]);
   scan_have_gen = 0;
   scan_newest = 0;
   foreach (list[index]) begin
+    int entry_level;
     if (list[index].chan >= CHANNELS || list[index].die >= MAX_DIES) continue;
+    entry_level = 0;
     for (int page = 0; page < pages_per_block; page++) begin
-      beat_t beats[];
       beat_t words[];
       scan_step_t step;
+      int level;
+      int attempts;
       step = '{flash_addr(list[index].chan, list[index].die, list[index].block, page), index,
                TR_ERASED, 0, 0, 0};
-      store.read(step.addr, beats);
-      step.verdict = psb_model::trailer_check(beats, settings, words);
+      step.verdict = psb_model::trailer_read(store, step.addr, entry_level, settings, null, words,
+                                             level, attempts);
+      if (level >= 0) entry_level = level;
       if (step.verdict == TR_ACCEPTED) begin
         step.generation = words[0][63:32];
         step.seq = int'(words[1][11:0]);
@@ -263,10 +275,10 @@ function automatic bit pass2_reads(bit [26:0] seal, ref die_read_t reads[int][$]
     foreach (scan_steps[key][step]) begin
       scan_step_t read;
       read = scan_steps[key][step];
-      reads[key].push_back('{read.addr, 0});
+      reads[key].push_back('{read.addr, 0, 0});
       if (read.verdict == TR_ACCEPTED && read.ptype != PT_SEAL && read.seq < n &&
           read.generation == owner[read.seq] && !unplaced[read.seq])
-        reads[key].push_back('{read.addr, 1});
+        reads[key].push_back('{read.addr, 1, 0});
     end
   end
   return 1;
@@ -346,12 +358,27 @@ function automatic void split_phases(string label, longint unsigned done_at);
   end
 endfunction
 
-// Reads of each die in a phase, in command order
-function automatic void phase_die_reads(resume_phase_t phase, ref die_read_t reads[int][$]);
+// Reads of each die in a phase, in command order. With collapse set the
+// attempts of one read, which follow one another on the die, count as one
+// read at offset 0.
+function automatic void phase_die_reads(resume_phase_t phase, ref die_read_t reads[int][$],
+                                        input bit collapse = 0);
   reads.delete();
-  for (int index = phase.first; index <= phase.last; index++)
-    reads[die_key(port_reads[index].addr)].push_back('{port_reads[index].addr,
-                                                        port_reads[index].full});
+  for (int index = phase.first; index <= phase.last; index++) begin
+    int key;
+    key = die_key(port_reads[index].addr);
+    if (collapse && reads.exists(key) && reads[key].size() != 0 &&
+        reads[key][$].addr == port_reads[index].addr &&
+        reads[key][$].full == port_reads[index].full)
+      continue;
+    reads[key].push_back('{port_reads[index].addr, port_reads[index].full,
+                           collapse ? '0 : port_reads[index].offset});
+  end
+endfunction
+
+function automatic string die_read_text(die_read_t read);
+  return $sformatf("%s read of %s at offset %0d", read.full ? "full" : "trailer",
+                   addr_text(read.addr), int'($signed(read.offset)));
 endfunction
 
 function automatic void compare_die_reads(string label, ref die_read_t seen[int][$],
@@ -363,17 +390,12 @@ function automatic void compare_die_reads(string label, ref die_read_t seen[int]
       string wanted;
       string found;
       if (index < expected[key].size() && index < length &&
-          seen[key][index].addr == expected[key][index].addr &&
-          seen[key][index].full == expected[key][index].full)
+          seen[key][index] == expected[key][index])
         continue;
       wanted = "nothing";
       found = "nothing";
-      if (index < expected[key].size())
-        wanted = $sformatf("%s read of %s", expected[key][index].full ? "full" : "trailer",
-                           addr_text(expected[key][index].addr));
-      if (index < length)
-        found = $sformatf("%s read of %s", seen[key][index].full ? "full" : "trailer",
-                          addr_text(seen[key][index].addr));
+      if (index < expected[key].size()) wanted = die_read_text(expected[key][index]);
+      if (index < length) found = die_read_text(seen[key][index]);
       tb_error($sformatf("%s: read %0d of %s is a %s, the walk gives %s", label, index,
                          die_text(key), found, wanted));
       break;
@@ -501,6 +523,119 @@ function automatic void show_reads_between(longint unsigned from, longint unsign
   end
 endfunction
 
+// Read commands at the ports, for the check of their offsets
+typedef struct {
+  bit [26:0]         addr;
+  bit                full;
+  bit [OFFSET_W-1:0] offset;
+  longint unsigned   command;
+} level_read_t;
+
+// Level of an offset in the retry table in use, or -1
+function automatic int level_of_offset(bit [OFFSET_W-1:0] offset);
+  if (offset == 0) return 0;
+  for (int level = 1; level <= retry_count; level++) if (retry_offset[level] == offset) return level;
+  return -1;
+endfunction
+
+// Level of attempt number step of a read that starts at level start: the
+// start, the default, then the table in order without the start. -1 when
+// the read has no attempt left.
+function automatic int nth_level(int start, int step);
+  int level;
+  if (step == 0) return start;
+  if (start != 0) begin
+    if (step == 1) return 0;
+    step--;
+  end
+  level = 0;
+  while (step > 0) begin
+    level++;
+    if (level > retry_count) return -1;
+    if (level != start) step--;
+  end
+  return level;
+endfunction
+
+// The attempts of each read at the ports. Those of a trailer or page read
+// follow one another on their die, and those of a seal copy may be split
+// over the two rounds of the seal check. Their offsets must follow the
+// read's order of levels, so a read is commanded at most RETRY_COUNT + 1
+// times and only at offset 0 with retry off, and a page read in full must
+// start at the offset at which its trailer read ended.
+function automatic void check_read_levels(ref level_read_t commands[$], input string label);
+  bit [26:0] last_addr[int];
+  bit last_full[int];
+  int last_levels[int][$];
+  int seal_levels[bit [26:0]][$];
+  bit seal_page[bit [26:0]];
+  int shown;
+  int retried;
+  int reads;
+  shown = 0;
+  retried = 0;
+  reads = 0;
+  foreach (commands[index]) begin
+    int key;
+    int level;
+    int wanted;
+    bit fresh;
+    bit [26:0] addr;
+    string problem;
+    addr = commands[index].addr;
+    key = die_key(addr);
+    level = level_of_offset(commands[index].offset);
+    problem = "";
+    if (level < 0) begin
+      problem = "an offset outside the retry table in use";
+    end else if (commands[index].full &&
+                 (seal_page.exists(addr) ? seal_page[addr] : is_seal_copy(addr))) begin
+      seal_page[addr] = 1;
+      if (!seal_levels.exists(addr)) begin
+        seal_levels[addr].push_back(level);
+        reads++;
+      end else begin
+        wanted = nth_level(seal_levels[addr][0], seal_levels[addr].size());
+        if (seal_levels[addr].size() == 1) retried++;
+        if (level != wanted)
+          problem = $sformatf("level %0d as attempt %0d of the seal copy, its order gives %0d",
+                              level, seal_levels[addr].size(), wanted);
+        seal_levels[addr].push_back(level);
+      end
+    end else begin
+      if (commands[index].full) seal_page[addr] = 0;
+      fresh = !last_addr.exists(key) || last_addr[key] != addr || last_full[key] != commands[index].full;
+      if (!fresh) foreach (last_levels[key][step]) if (last_levels[key][step] == level) fresh = 1;
+      if (fresh) begin
+        if (commands[index].full &&
+            (!last_addr.exists(key) || last_addr[key] != addr || last_full[key] ||
+             last_levels[key][$] != level))
+          problem = $sformatf(
+              "a full read at level %0d, not right after the trailer read of its page ending at that level",
+              level);
+        last_addr[key] = addr;
+        last_full[key] = commands[index].full;
+        last_levels[key].delete();
+        last_levels[key].push_back(level);
+        reads++;
+      end else begin
+        wanted = nth_level(last_levels[key][0], last_levels[key].size());
+        if (last_levels[key].size() == 1) retried++;
+        if (level != wanted)
+          problem = $sformatf("level %0d as attempt %0d of the read, its order gives %0d", level,
+                              last_levels[key].size(), wanted);
+        last_levels[key].push_back(level);
+      end
+    end
+    if (problem != "" && shown++ < 6)
+      tb_error($sformatf("%s: %s read of %s at offset %0d in cycle %0d: %s", label,
+                         commands[index].full ? "full" : "trailer", addr_text(addr),
+                         int'($signed(commands[index].offset)), commands[index].command, problem));
+  end
+  $display("[%0d] %s: %0d read commands make %0d reads, %0d of them retried, at a retry count of %0d",
+           cycle, label, commands.size(), reads, retried, retry_count);
+endfunction
+
 // Checks at the ports of one RESUME that ended with a result. The reads
 // must follow the walk die by die, one per die between command and status,
 // with the seal copies alone and every wanted copy read in full right after
@@ -515,6 +650,8 @@ function automatic void check_resume_ports(scan_block_t list[$], model_resume ex
   longint unsigned busy_until[int];
   longint unsigned last_status;
   bit [26:0] copies[$];
+  bit [26:0] read_copies[$];
+  level_read_t commands[$];
   bit [26:0] seal;
   int seal_phases;
   int seal_count;
@@ -562,6 +699,12 @@ function automatic void check_resume_ports(scan_block_t list[$], model_resume ex
     tb_error($sformatf("%s: RESUME_DONE in cycle %0d, the last status taken in %0d", label,
                        done_at, last_status));
 
+  // offsets of every read in its order of levels
+  foreach (port_reads[index])
+    commands.push_back('{port_reads[index].addr, port_reads[index].full, port_reads[index].offset,
+                         port_reads[index].command});
+  check_read_levels(commands, label);
+
   // the phases in turn
   seal_phases = 0;
   seal_count = 0;
@@ -585,16 +728,25 @@ function automatic void check_resume_ports(scan_block_t list[$], model_resume ex
         seal_phases++;
       end
       candidate = (generation == scan_newest) ? 0 : 1;
-      seal_count = phase.last - phase.first + 1;
+
+      // the first round reads the copies in position order, and a second
+      // round reads only copies read before
+      read_copies.delete();
+      for (int index = phase.first; index <= phase.last; index++) begin
+        bit again;
+        again = 0;
+        foreach (read_copies[copy]) if (read_copies[copy] == port_reads[index].addr) again = 1;
+        if (!again) read_copies.push_back(port_reads[index].addr);
+      end
+      seal_count = read_copies.size();
       if (seal_phases > 2 || seal_count > copies.size())
         tb_error($sformatf("%s: %0d seal copies read, generation %0d has %0d", name, seal_count,
                            generation, copies.size()));
+      foreach (read_copies[copy])
+        if (copy < copies.size() && read_copies[copy] != copies[copy])
+          tb_error($sformatf("%s: seal copy %0d read at %s, the walk gives %s", name, copy,
+                             addr_text(read_copies[copy]), addr_text(copies[copy])));
       for (int index = phase.first; index <= phase.last; index++) begin
-        if (index - phase.first < copies.size() &&
-            port_reads[index].addr != copies[index-phase.first])
-          tb_error($sformatf("%s: seal copy %0d read at %s, the walk gives %s", name,
-                             index - phase.first, addr_text(port_reads[index].addr),
-                             addr_text(copies[index-phase.first])));
         foreach (port_reads[other]) begin
           if (other == index) continue;
           if (port_reads[other].command <= port_reads[index].last_beat &&
@@ -615,16 +767,27 @@ function automatic void check_resume_ports(scan_block_t list[$], model_resume ex
                      ));
         end
       end
+      // Without retry the check ends at the copy that passes. With retry a
+      // copy kept at a shifted level can be used ahead of later reads, which
+      // the ports do not show, so the walk takes the model's copy.
       seal = port_reads[phase.last].addr;
+      if (retry_count != 0 && expected.result == 1 && expected.generation == generation) begin
+        seal = expected.addr[expected.pages-1];
+        read_copies.push_back(seal);
+        foreach (read_copies[copy]) if (read_copies[copy] == seal) read_copies.pop_back();
+        if (read_copies.size() != seal_count)
+          tb_error($sformatf("%s: the model uses seal copy %s, which was not read", name,
+                             addr_text(seal)));
+      end
       continue;
     end
 
-    // walk order of each die
-    phase_die_reads(phase, seen);
+    // walk order of each die, one entry for all the attempts of a read
+    phase_die_reads(phase, seen, 1);
     if (phase.kind == PH_PASS1) begin
       wanted.delete();
       foreach (scan_steps[key])
-      foreach (scan_steps[key][step]) wanted[key].push_back('{scan_steps[key][step].addr, 0});
+      foreach (scan_steps[key][step]) wanted[key].push_back('{scan_steps[key][step].addr, 0, 0});
     end else if (seal == 0 || !pass2_reads(seal, wanted)) begin
       tb_error($sformatf("%s: no passing seal copy ahead of it", name));
       continue;
@@ -697,7 +860,8 @@ function automatic void check_resume_ports(scan_block_t list[$], model_resume ex
     foreach (expected.walks[number].reads[key])
     foreach (expected.walks[number].reads[key][index])
     modelled[key].push_back('{expected.walks[number].reads[key][index].addr,
-                              expected.walks[number].reads[key][index].full});
+                              expected.walks[number].reads[key][index].full,
+                              expected.walks[number].reads[key][index].offset});
     phase_die_reads(resume_phases[number], seen);
     compare_die_reads($sformatf("%s, %s from cycle %0d against the model", label, phase_text(kind),
                                 resume_phases[number].start), seen, modelled);
@@ -817,10 +981,10 @@ endfunction
 // Cycle of the last pulse of an event in the log, 0 when there is none. The
 // log must be emptied before the RESUME.
 task automatic event_cycle(int code, output longint unsigned at);
-  log_record_t seen[$];
-  drain_log(seen);
+  drain_log(resume_log);
   at = 0;
-  foreach (seen[index]) if (seen[index].code == code) at = reset_end_cycle + seen[index].stamp;
+  foreach (resume_log[index])
+    if (resume_log[index].code == code) at = reset_end_cycle + resume_log[index].stamp;
 endtask
 
 task automatic resume_done_cycle(output longint unsigned done_at);
@@ -833,9 +997,29 @@ function automatic resume_cfg_t resume_config();
       pages_per_block: pages_per_block,
       gen_min: cfg.gen_min,
       gen_max: cfg.gen_max,
-      max_pages: BUILD_MAX_PAGES
+      max_pages: BUILD_MAX_PAGES,
+      retry_count: retry_count,
+      retry_offset: retry_offset
   }
   ;
+endfunction
+
+// The retry table, count last, when the test uses one. A reset leaves
+// RETRY_COUNT at 0, so tests with retry off write nothing.
+task automatic load_retry_table();
+  if (retry_count == 0) return;
+  u_apb.write(REG_RETRY_COUNT, 0);
+  for (int level = 1; level <= RETRY_LEVELS; level++)
+    u_apb.write(retry_offset_addr(level), retry_offset[level]);
+  u_apb.write(REG_RETRY_COUNT, retry_count);
+endtask
+
+// A table of count levels spaced by step, from the offset start on
+function automatic void spaced_table(int count, int start, int step);
+  retry_count = count;
+  retry_offset = '0;
+  for (int level = 1; level <= count; level++)
+    retry_offset[level] = OFFSET_W'(start + (level - 1) * step);
 endfunction
 
 // Pool blocks in pool order, die by die, then the reserve blocks
@@ -858,6 +1042,7 @@ task automatic load_scan(scan_block_t list[$]);
   u_apb.write(REG_PAGES_PER_BLOCK, pages_per_block);
   u_apb.write(REG_GEN_MIN, cfg.gen_min);
   u_apb.write(REG_GEN_MAX, cfg.gen_max);
+  load_retry_table();
 endtask
 
 // Power back, reset, and everything RESUME needs
@@ -891,8 +1076,8 @@ task automatic check_resume(model_resume expected);
   u_apb.expect_read(REG_RESUME_PAGES, expected.result == 1 ? expected.pages : 0);
   if (expected.result == 1) u_apb.expect_read(REG_RESUME_GENERATION, expected.generation);
   u_apb.expect_read(REG_RESUME_NEWEST, expected.newest);
-  for (int counter = 0; counter < 8; counter++) begin
-    u_apb.read(REG_RESUME_COUNTER0 + 16'(4 * counter), value);
+  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+    u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter])
       tb_error($sformatf(
                "resume counter %0d reads %0d, model %0d", counter, value, expected.counter[counter]
@@ -901,13 +1086,74 @@ task automatic check_resume(model_resume expected);
   for (int page = 0; page < expected.pages + 2; page++) begin
     bit [31:0] word;
     word = expected.manifest_word(page);
-    u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
+    u_apb.read(SCAN_BASE + 16'(4 * (WINDOW_MANIFEST + page)), value);
     if (value != word)
       tb_error(
           $sformatf(
           "manifest entry %0d reads %h, model %h (%s)", page, value, word, addr_text(word[26:0])));
   end
+  check_level_words(expected, "resume");
 endtask
+
+// Level words of the manifest against the model, all of them when the
+// manifest is short
+task automatic check_level_words(model_resume expected, string label);
+  bit [31:0] value;
+  int shown;
+  int levelled;
+  int last;
+  shown = 0;
+  levelled = 0;
+  last = expected.pages + 2;
+  if (expected.pages > 64) last = expected.pages + 1;
+  for (int page = 0; page < last; page++) begin
+    bit [31:0] word;
+    word = expected.level_word(page);
+    if (word != 0) levelled++;
+    u_apb.read(SCAN_BASE + 16'(4 * (WINDOW_LEVEL + page)), value);
+    if (value != word && shown++ < 6)
+      tb_error($sformatf("%s: level word of manifest entry %0d reads %h, model %h", label, page,
+                         value, word));
+  end
+  $display("[%0d] %s: %0d level words read, %0d of them above the default level", cycle, label,
+           last, levelled);
+endtask
+
+// RETRY_FAIL in the log of a RESUME with a result: once, with RESUME_DONE's
+// timestamp and after it, when some read was retried and decoded at no
+// attempt, and then with the address and kind of the model's read
+function automatic void check_retry_event(ref log_record_t seen[$], input model_resume expected,
+                                          input string label);
+  int done;
+  int failed[$];
+  done = -1;
+  foreach (seen[index]) begin
+    if (seen[index].code == EV_RESUME_DONE) done = index;
+    if (seen[index].code == EV_RETRY_FAIL) failed.push_back(index);
+  end
+  if (!expected.retry_fail) begin
+    if (failed.size() != 0)
+      tb_error($sformatf("%s: RETRY_FAIL logged with argument %h, the model has no failed retry",
+                         label, seen[failed[0]].arg));
+    return;
+  end
+  $display("[%0d] %s: the model's RETRY_FAIL names the %s read of %s", cycle, label,
+           expected.fail_kind.name(), addr_text(expected.fail_addr));
+  if (failed.size() != 1) begin
+    tb_error($sformatf("%s: RETRY_FAIL logged %0d times, the model has it once", label,
+                       failed.size()));
+    return;
+  end
+  if (seen[failed[0]].arg != expected.retry_fail_arg())
+    tb_error($sformatf("%s: RETRY_FAIL argument %h, model %h (%s read of %s)", label,
+                       seen[failed[0]].arg, expected.retry_fail_arg(), expected.fail_kind.name(),
+                       addr_text(expected.fail_addr)));
+  if (done < 0 || failed[0] < done || seen[failed[0]].stamp != seen[done].stamp ||
+      seen[failed[0]].mode != MODE_RESUME)
+    tb_error($sformatf("%s: RETRY_FAIL is %s, RESUME_DONE %s", label,
+                       entry_text(seen[failed[0]]), done < 0 ? "not logged" :
+                                                               entry_text(seen[done])));
+endfunction
 
 // RESUME with the reads recorded at the ports, then the result against the
 // model and the reads against the walk
@@ -926,6 +1172,7 @@ task automatic resume_and_check(scan_block_t list[$], int expected_result = -1);
   wait_resume_end(3000000);
   port_watch_on = 0;
   resume_done_cycle(done_at);
+  check_retry_event(resume_log, expected, "resume");
   check_resume(expected);
   check_resume_ports(list, expected, done_at, "resume");
 endtask

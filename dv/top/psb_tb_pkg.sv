@@ -24,6 +24,8 @@ package psb_tb_pkg;
   localparam bit [15:0] REG_DUMP_GENERATION = 16'h06C;
   localparam bit [15:0] REG_DUMP_LINKS = 16'h070;
   localparam bit [15:0] REG_RESUME_NEWEST = 16'h074;
+  localparam bit [15:0] REG_RESUME_RETRIED = 16'h078;
+  localparam bit [15:0] REG_RESUME_RECOVERED = 16'h07C;
   localparam bit [15:0] REG_RESUME_COUNTER0 = 16'h080;
   localparam bit [15:0] REG_EVENT_STATUS = 16'h0A0;
   localparam bit [15:0] REG_IRQ_ENABLE = 16'h0A4;
@@ -62,6 +64,7 @@ package psb_tb_pkg;
   localparam bit [15:0] REG_GEN_MIN = 16'h400;
   localparam bit [15:0] REG_GEN_MAX = 16'h404;
   localparam bit [15:0] REG_SCAN_COUNT = 16'h408;
+  localparam bit [15:0] REG_RETRY_COUNT = 16'h40C;
   localparam bit [15:0] POOL_BASE = 16'h4000;
   localparam bit [15:0] SCAN_BASE = 16'h8000;
 
@@ -75,6 +78,21 @@ package psb_tb_pkg;
   localparam bit [31:0] STATUS_SEAL_FAILED = 32'h200;
   localparam bit [31:0] STATUS_INCOMPLETE = 32'h400;
   localparam bit [31:0] STATUS_RESUME_BUSY = 32'h800;
+
+  // Resume counter c: counters 0 to 7, then RESUME_RETRIED and
+  // RESUME_RECOVERED
+  function automatic bit [15:0] resume_counter_addr(int counter);
+    if (counter < 8) return REG_RESUME_COUNTER0 + 16'(4 * counter);
+    return (counter == 8) ? REG_RESUME_RETRIED : REG_RESUME_RECOVERED;
+  endfunction
+
+  function automatic bit [15:0] retry_offset_addr(int level);
+    return 16'h41C + 16'(4 * level);
+  endfunction
+
+  // Scan window words of the manifest and its level words
+  localparam int WINDOW_MANIFEST = 4096;
+  localparam int WINDOW_LEVEL = 1024;
 
   function automatic bit [15:0] pool_block_addr(int chan, int die, int k);
     return POOL_BASE + 16'(4 * ((chan * 4 + die) * 16 + k));
@@ -224,10 +242,16 @@ package psb_tb_pkg;
   bit tear_done[MAX_CHANNELS];
 
   // Program-fail injection, matched on the raw trailer of the page
+  // A failed program leaves the page erased, a page whose trailer decodes
+  // but whose payload does not, noise, or (shifted) the whole page with its
+  // levels shifted, so that it decodes only in the window of
+  // fail_shift_center and fail_shift_width. Only the shifted page depends
+  // on the offset it is read at, unless a test gives the page a drift.
   typedef enum {
     FAIL_ERASED,
     FAIL_DAMAGED,
-    FAIL_GARBAGE
+    FAIL_GARBAGE,
+    FAIL_SHIFTED
   } fail_mode_e;
 
   typedef struct {
@@ -240,6 +264,14 @@ package psb_tb_pkg;
 
   fail_rule_t fail_rules[$];
   int fail_random_pct;
+  int fail_shift_center = 12;
+  int fail_shift_width = 2;
+
+  // Read retry table that the tests load before RESUME, RETRY_COUNT and
+  // RETRY_OFFSET1 to 8. A count of 0 leaves the registers at their reset
+  // values.
+  int retry_count;
+  bit [RETRY_LEVELS:1][OFFSET_W-1:0] retry_offset;
 
   // Flash knobs
   int flash_prog_time = 3000;
@@ -300,6 +332,7 @@ package psb_tb_pkg;
   // Fresh pre-erased flash
   function automatic void erase_all();
     store.pages.delete();
+    store.drift.delete();
     store_state.delete();
     block_last_page.delete();
   endfunction

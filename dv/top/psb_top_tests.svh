@@ -47,6 +47,8 @@ task automatic default_config();
   pool_first_block = 100;
   shed_mask = 8'h0F;
   next_tag = 0;
+  retry_count = 0;
+  retry_offset = '0;
 endtask
 
 task automatic write_config();

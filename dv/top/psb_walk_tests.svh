@@ -30,9 +30,10 @@ localparam int WALK_SHOWN = 6;
 localparam int WALK_SLC_READ_TIME = 8000;
 
 typedef struct {
-  bit              full;
-  bit [26:0]       addr;
-  longint unsigned command;
+  bit                full;
+  bit [26:0]         addr;
+  bit [OFFSET_W-1:0] offset;
+  longint unsigned   command;
   longint unsigned first_beat;
   longint unsigned last_beat;
   longint unsigned status;
@@ -146,7 +147,7 @@ always @(posedge clk) begin
           if (walk_record) begin
             walk_reads.push_back('{fc_cmd[chan].op == FOP_READ_PAGE,
                                    flash_addr(chan, die, fc_cmd[chan].block, fc_cmd[chan].page),
-                                   cycle, 0, 0, 0});
+                                   fc_cmd[chan].read_offset, cycle, 0, 0, 0});
             if (fc_cmd[chan].op == FOP_READ_PAGE) walk_full_seen = 1;
           end
         end
@@ -195,8 +196,10 @@ function automatic string walk_name(model_walk plan);
   endcase
 endfunction
 
-function automatic string read_text(bit full, bit [26:0] addr);
-  return $sformatf("%s %s", full ? "page" : "trailer", addr_text(addr));
+function automatic string read_text(bit full, bit [26:0] addr, bit [OFFSET_W-1:0] offset = 0);
+  if (offset == 0) return $sformatf("%s %s", full ? "page" : "trailer", addr_text(addr));
+  return $sformatf("%s %s at offset %0d", full ? "page" : "trailer", addr_text(addr),
+                   int'($signed(offset)));
 endfunction
 
 function automatic int walk_reads_of(model_walk plan, bit full);
@@ -229,16 +232,19 @@ function automatic void walk_compare(model_resume expected, string label);
       wanted = "nothing";
       if (plan.reads.exists(place) && cursor[place] < plan.reads[place].size())
         wanted = read_text(
-            plan.reads[place][cursor[place]].full, plan.reads[place][cursor[place]].addr
+            plan.reads[place][cursor[place]].full,
+            plan.reads[place][cursor[place]].addr,
+            plan.reads[place][cursor[place]].offset
         );
-      if (wanted != read_text(walk_reads[index].full, walk_reads[index].addr)) begin
+      if (wanted != read_text(walk_reads[index].full, walk_reads[index].addr,
+                              walk_reads[index].offset)) begin
         if (shown++ < WALK_SHOWN)
           tb_error($sformatf(
                    "%s: read %0d of the scan, %s in cycle %0d, where the model's %s has %s next on that die",
                    label,
                    index,
                    read_text(
-                       walk_reads[index].full, walk_reads[index].addr
+                       walk_reads[index].full, walk_reads[index].addr, walk_reads[index].offset
                    ),
                    walk_reads[index].command,
                    walk_name(
@@ -300,6 +306,15 @@ function automatic void walk_check_seal_reads(model_resume expected, string labe
                  ));
     end
   end
+endfunction
+
+// Offsets of the reads against their orders of levels
+function automatic void walk_check_levels(string label);
+  level_read_t commands[$];
+  foreach (walk_reads[index])
+    commands.push_back('{walk_reads[index].addr, walk_reads[index].full, walk_reads[index].offset,
+                         walk_reads[index].command});
+  check_read_levels(commands, label);
 endfunction
 
 // Start cycle of each walk at the ports, and its end: the start of the next
@@ -432,8 +447,8 @@ task automatic walk_check_results(model_resume expected, string label);
   u_apb.read(REG_RESUME_NEWEST, value);
   if (value != expected.newest)
     tb_error($sformatf("%s: RESUME_NEWEST %0d, model %0d", label, value, expected.newest));
-  for (int counter = 0; counter < 8; counter++) begin
-    u_apb.read(REG_RESUME_COUNTER0 + 16'(4 * counter), value);
+  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+    u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter])
       tb_error($sformatf(
                "%s: resume counter %0d reads %0d, model %0d",
@@ -447,7 +462,7 @@ task automatic walk_check_results(model_resume expected, string label);
   for (int page = 0; page < expected.pages + 2; page++) begin
     bit [31:0] word;
     word = expected.manifest_word(page);
-    u_apb.read(SCAN_BASE + 16'(4 * (4096 + page)), value);
+    u_apb.read(SCAN_BASE + 16'(4 * (WINDOW_MANIFEST + page)), value);
     if (value != word && shown++ < WALK_SHOWN)
       tb_error($sformatf(
                "%s: manifest entry %0d reads %h, model %h (%s)",
@@ -460,19 +475,13 @@ task automatic walk_check_results(model_resume expected, string label);
                )
                ));
   end
+  check_level_words(expected, label);
 endtask
 
 // Resume steps
 
 function automatic resume_cfg_t walk_resume_config();
-  return
-  '{
-      pages_per_block: pages_per_block,
-      gen_min: cfg.gen_min,
-      gen_max: cfg.gen_max,
-      max_pages: BUILD_MAX_PAGES
-  }
-  ;
+  return resume_config();
 endfunction
 
 task automatic walk_load_scan(scan_block_t list[$]);
@@ -485,6 +494,7 @@ task automatic walk_load_scan(scan_block_t list[$]);
   u_apb.write(REG_PAGES_PER_BLOCK, pages_per_block);
   u_apb.write(REG_GEN_MIN, cfg.gen_min);
   u_apb.write(REG_GEN_MAX, cfg.gen_max);
+  load_retry_table();
 endtask
 
 // Power, reset and the scan list, with the store as it stands
@@ -510,11 +520,11 @@ endtask
 
 // Cycle of the last RESUME_DONE in the event log, which this empties
 task automatic walk_log_done(output longint unsigned done_at);
-  log_record_t seen[$];
-  drain_log(seen);
+  drain_log(resume_log);
   done_at = 0;
-  foreach (seen[index])
-    if (seen[index].code == EV_RESUME_DONE) done_at = reset_end_cycle + seen[index].stamp;
+  foreach (resume_log[index])
+    if (resume_log[index].code == EV_RESUME_DONE)
+      done_at = reset_end_cycle + resume_log[index].stamp;
 endtask
 
 // Wait for IDLE with the scan done, and show where the scan stands if it
@@ -580,6 +590,8 @@ task automatic walk_resume(scan_block_t list[$], string label, output model_resu
 
   walk_compare(expected, label);
   walk_check_seal_reads(expected, label);
+  walk_check_levels(label);
+  check_retry_event(resume_log, expected, label);
   foreach (walk_reads[index]) begin
     if (walk_reads[index].status == 0 || walk_reads[index].status > walk_done_at) begin
       tb_error($sformatf(

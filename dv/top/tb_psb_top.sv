@@ -625,6 +625,7 @@ module tb_psb_top;
   `include "psb_full_chain_tests.svh"
   `include "psb_walk_tests.svh"
   `include "psb_measure_tests.svh"
+  `include "psb_retry_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -719,7 +720,20 @@ module tb_psb_top;
       "large_fallback_inflight",
       "large_listed_twice",
       "large_walk_bound",
-      "small_walk_parallel"
+      "small_walk_parallel",
+      "retry_levels",
+      "retry_trailer",
+      "retry_seal",
+      "retry_exhaust",
+      "retry_off",
+      "retry_stop",
+      "retry_regs",
+      "retry_disturbed_erased",
+      "retry_failed_program",
+      "retry_heavy",
+      "retry_torn_pages",
+      "retry_read_times",
+      "measure_resume_drift"
   };
 
 `ifdef PSB_NETLIST
@@ -854,5 +868,18 @@ module tb_psb_top;
   `PSB_TEST(large_listed_twice)
   `PSB_TEST(large_walk_bound)
   `PSB_TEST(small_walk_parallel)
+  `PSB_TEST(retry_levels)
+  `PSB_TEST(retry_trailer)
+  `PSB_TEST(retry_seal)
+  `PSB_TEST(retry_exhaust)
+  `PSB_TEST(retry_off)
+  `PSB_TEST(retry_stop)
+  `PSB_TEST(retry_regs)
+  `PSB_TEST(retry_disturbed_erased)
+  `PSB_TEST(retry_failed_program)
+  `PSB_TEST(retry_heavy)
+  `PSB_TEST(retry_torn_pages)
+  `PSB_TEST(retry_read_times)
+  `PSB_TEST(measure_resume_drift)
 
 endmodule

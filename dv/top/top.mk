@@ -10,7 +10,8 @@ TOP_DV := $(TOP_MODEL) dv/top/psb_tb_pkg.sv dv/top/psb_pmic_bfm.sv dv/top/psb_pm
 TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resume_tests.svh \
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
-	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh dv/top/top.mk \
+	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh \
+	dv/top/psb_retry_tests.svh dv/top/top.mk \
 	dv/top/cold_tests.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -255,8 +256,8 @@ top-large_tag_pages: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,large_tag_pages,large,39,+timeout=6000000)
 
 # Power cuts in $(2) simulator runs over separate trial ranges, seeds from
-# $(4) on and logs $(5)_<run>.log. At least $(3) of the $(1) resumes must
-# agree with the model.
+# $(4) on and logs $(5)_<run>.log, with the plusargs $(6). At least $(3) of
+# the $(1) resumes must agree with the model.
 define power_cut_run
 	@start=$$(date +%s); per=$$(( $(1) / $(2) )); \
 	data=$(TOP_COV_DATA)/small; mkdir -p $$data; rm -f $$data/$(5).expected $$data/$(5)_*.dat; \
@@ -264,7 +265,7 @@ define power_cut_run
 		count=$$per; [ $$job -eq $$(( $(2) - 1 )) ] && count=$$(( $(1) - job * per )); \
 		$(TOP_BUILD)/small/Vtb_psb_top $(TOP_RUN_ARGS) +verilator+seed+$$(( $(4) + job )) \
 			+test=power_cut +first_trial=$$(( job * per )) +trials=$$count +timeout=2000000000 \
-			+max_misses=$$(( $(1) - $(3) )) +verilator+coverage+file+$$data/$(5)_$$job.dat \
+			+max_misses=$$(( $(1) - $(3) )) $(6) +verilator+coverage+file+$$data/$(5)_$$job.dat \
 			> $(TOP_BUILD)/$(5)_$$job.log 2>&1 & \
 	done; wait; failed=0; \
 	agreed=0; runs=0; for job in $$(seq 0 $$(( $(2) - 1 ))); do \
@@ -495,3 +496,63 @@ measure-resume-order: $(TOP_BUILD)/large/Vtb_psb_top
 
 measure-resume-small: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,measure_resume_small,small,33,+timeout=40000000)
+
+# Read retry: levels and their words, trailers, seal copies and pages
+# recovered or lost, retry off, a stop in a retry, the registers, a
+# disturbed erased page, shifted failed programs, a heavily drifted scan,
+# torn pages on every die and two read times
+TOP_RETRY_TESTS := retry_levels retry_trailer retry_seal retry_exhaust retry_off retry_stop retry_regs \
+	retry_disturbed_erased retry_failed_program retry_read_times
+TOP_RETRY_LARGE_TESTS := retry_heavy retry_torn_pages
+TOP_TESTS += $(addprefix top-,$(TOP_RETRY_TESTS) $(TOP_RETRY_LARGE_TESTS))
+.PHONY: $(addprefix top-,$(TOP_RETRY_TESTS) $(TOP_RETRY_LARGE_TESTS))
+
+top-retry_levels: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_levels,small,101,+timeout=3000000)
+
+top-retry_trailer: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_trailer,small,102,+timeout=3000000)
+
+top-retry_seal: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_seal,small,103,+timeout=3000000)
+
+top-retry_exhaust: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_exhaust,small,104,+timeout=3000000)
+
+top-retry_off: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_off,small,105,+timeout=3000000)
+
+top-retry_stop: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_stop,small,106,+timeout=3000000)
+
+top-retry_regs: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_regs,small,107,+timeout=3000000)
+
+top-retry_disturbed_erased: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_disturbed_erased,small,108,+timeout=3000000)
+
+top-retry_failed_program: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_failed_program,small,109,+timeout=3000000)
+
+top-retry_read_times: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_read_times,small,110,+timeout=8000000)
+
+top-retry_heavy: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,retry_heavy,large,111,+timeout=20000000)
+
+top-retry_torn_pages: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,retry_torn_pages,large,112,+timeout=20000000)
+
+# The full-size dump resumed at 8,000 cycles with a quarter of its blocks
+# drifted, and power cuts resumed with retry on and drifted blocks
+TOP_MEASURE += measure-resume-drift power-cut-drift
+.PHONY: measure-resume-drift power-cut-drift
+
+measure-resume-drift: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,measure_resume_drift,large,33,+timeout=150000000)
+
+POWER_CUT_DRIFT_TRIALS ?= 300
+POWER_CUT_DRIFT_NEED ?= 298
+
+power-cut-drift: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call power_cut_run,$(POWER_CUT_DRIFT_TRIALS),$(POWER_CUT_JOBS),$(POWER_CUT_DRIFT_NEED),140,power_cut_drift,+retry_drift)
