@@ -1209,7 +1209,7 @@ task automatic compare_resume(model_resume expected, output int misses, output s
     misses++;
     seen = $sformatf("%s pages %0d (model %0d)", seen, value, expected.pages);
   end
-  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+  for (int counter = 0; counter < checked_counters(); counter++) begin
     u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter]) begin
       misses++;

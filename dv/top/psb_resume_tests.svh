@@ -1076,7 +1076,7 @@ task automatic check_resume(model_resume expected);
   u_apb.expect_read(REG_RESUME_PAGES, expected.result == 1 ? expected.pages : 0);
   if (expected.result == 1) u_apb.expect_read(REG_RESUME_GENERATION, expected.generation);
   u_apb.expect_read(REG_RESUME_NEWEST, expected.newest);
-  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+  for (int counter = 0; counter < checked_counters(); counter++) begin
     u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter])
       tb_error($sformatf(
@@ -1095,6 +1095,13 @@ task automatic check_resume(model_resume expected);
   check_level_words(expected, "resume");
 endtask
 
+// Resume counters that a RESUME's checks read. With retry off the two
+// retry counters are left to retry_regs, which checks them on a RESUME at
+// a retry count of 0 after one with retry on.
+function automatic int checked_counters();
+  return (retry_count != 0) ? RESUME_COUNTERS : int'(RC_RETRIED);
+endfunction
+
 // Level words of the manifest against the model, all of them when the
 // manifest is short
 task automatic check_level_words(model_resume expected, string label);
@@ -1105,7 +1112,6 @@ task automatic check_level_words(model_resume expected, string label);
   shown = 0;
   levelled = 0;
   last = expected.pages + 2;
-  if (expected.pages > 64) last = expected.pages + 1;
   for (int page = 0; page < last; page++) begin
     bit [31:0] word;
     word = expected.level_word(page);

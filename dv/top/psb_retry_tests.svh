@@ -375,10 +375,13 @@ task automatic test_retry_stop();
   fork
     begin
       bit found;
+      longint unsigned start;
       found = 0;
+      start = cycle;
       while (!found) begin
         @(posedge clk);
         foreach (walk_reads[index]) if (walk_reads[index].offset == retry_offset[5]) found = 1;
+        if (cycle - start > 400000) tb_fail("stop in a retry: no read commanded at level 5");
       end
       u_pmic.power_fail(2'b01);
     end
@@ -519,6 +522,15 @@ task automatic test_retry_regs();
                "a valid dump with reads recovered");
   u_apb.expect_read(REG_RETRY_COUNT, 8);
   u_apb.expect_read(retry_offset_addr(8), 8'(-RETRY_STEP * 8));
+
+  // retry off again: one attempt per read, and both retry counters cleared
+  // by the RESUME and left at zero
+  retry_count = 0;
+  u_apb.write(REG_RETRY_COUNT, 0);
+  walk_resume(blocks, "retry off after retry on", expected);
+  retry_summary(expected, "retry off after retry on");
+  u_apb.expect_read(REG_RESUME_RETRIED, 0);
+  u_apb.expect_read(REG_RESUME_RECOVERED, 0);
 endtask
 
 // Review row 76. A block drifted as a whole to level 5 ends at an erased
@@ -687,10 +699,9 @@ task automatic test_retry_torn_pages();
     beat_t beats[];
     pages = block_pages(blocks[index]);
     if (pages == 0) pages = 1;
-    beats = store.pages.exists(flash_addr(blocks[index].chan, blocks[index].die,
-                                          blocks[index].block, pages - 1)) ?
-        store.pages[flash_addr(blocks[index].chan, blocks[index].die, blocks[index].block,
-                               pages - 1)] : store.pages[walk_find(53, 0)];
+    addr = flash_addr(blocks[index].chan, blocks[index].die, blocks[index].block, pages - 1);
+    if (store.pages.exists(addr)) beats = store.pages[addr];
+    else beats = store.pages[walk_find(53, 0)];
     addr = flash_addr(blocks[index].chan, blocks[index].die, blocks[index].block,
                       block_pages(blocks[index]));
     store_torn(addr, beats);

@@ -447,7 +447,7 @@ task automatic walk_check_results(model_resume expected, string label);
   u_apb.read(REG_RESUME_NEWEST, value);
   if (value != expected.newest)
     tb_error($sformatf("%s: RESUME_NEWEST %0d, model %0d", label, value, expected.newest));
-  for (int counter = 0; counter < RESUME_COUNTERS; counter++) begin
+  for (int counter = 0; counter < checked_counters(); counter++) begin
     u_apb.read(resume_counter_addr(counter), value);
     if (value != expected.counter[counter])
       tb_error($sformatf(
