@@ -49,6 +49,7 @@ psb_resume_fetch.sv
 psb_resume_newest.sv
 psb_resume_result.sv
 psb_resume_walk.sv
+psb_resume_seal.sv
 psb_resume_scan.sv
 psb_resume_table.sv
 psb_resume.sv

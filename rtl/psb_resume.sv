@@ -4,7 +4,8 @@
 // leave its manifest in the scan window. Every read goes to fq on one request
 // stream, and each decoder's checker returns verdicts tagged with the read's
 // kind and die. Trailer and seal verdicts go to the scan, page verdicts to
-// fetch, each stream shared fairly between the decoders.
+// fetch, each stream shared fairly between the decoders. A read that does not
+// decode is read again at the other levels of the retry table.
 module psb_resume
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -57,12 +58,14 @@ module psb_resume
     output logic [APB_DATA_W-1:0] o_win_rdata,
 
     // results
-    output logic [         31:0]       o_status,
-    output logic [    GEN_W-1:0]       o_generation,
-    output logic [SEQ_CNT_W-1:0]       o_pages,
-    output logic [ COUNTERS-1:0][15:0] o_counters,
-    output logic [   EVENTS-1:0]       o_events,
-    output logic [    GEN_W-1:0]       o_newest_gen
+    output logic [          31:0]       o_status,
+    output logic [     GEN_W-1:0]       o_generation,
+    output logic [ SEQ_CNT_W-1:0]       o_pages,
+    output logic [  COUNTERS-1:0][15:0] o_counters,
+    output logic [    EVENTS-1:0]       o_events,
+    output logic [     GEN_W-1:0]       o_newest_gen,
+    // RETRY_FAIL argument, read in the cycle of the event
+    output logic [APB_DATA_W-1:0]       o_retry_fail_arg
 );
 
   localparam int CRC_ADDR_W = $clog2(MAX_PAGES / 2);
@@ -111,8 +114,10 @@ module psb_resume
   logic                                                       page_res_ready;
   verdict_t                                                   page_res;
 
-  // shared chain links
-  links_t                                                     links_r;
+  // shared chain links, one set for each seal bank
+  links_t          [                1:0]                      links_r;
+  logic                                                       seal_bank;
+  logic            [     RETRY_LEVELS:1][       OFFSET_W-1:0] retry_offset;
   logic            [       DECODERS-1:0]                      link_count_we;
   logic            [       DECODERS-1:0][   LINK_COUNT_W-1:0] link_count;
   logic            [       DECODERS-1:0]                      link_we;
@@ -143,7 +148,16 @@ module psb_resume
   position_t                                                  want_position;
   flash_addr_t                                                want_addr;
   logic                                                       page_done;
+  logic                                                       page_retry;
   logic            [        PLACE_W-1:0]                      page_done_place;
+  logic                                                       page_retried;
+  logic                                                       page_recovered;
+  position_t                                                  page_position;
+  flash_addr_t                                                page_addr;
+  logic            [        PLACE_W-1:0]                      query_place;
+  logic            [        LEVEL_W-1:0]                      query_level;
+  logic                                                       query_first;
+  logic                                                       query_last;
   logic                                                       fetch_empty;
   logic                                                       page_found;
   logic                                                       page_conflict;
@@ -176,6 +190,7 @@ module psb_resume
   logic            [                2:0]                      record_type;
   logic                                                       record_earlier;
   flash_addr_t                                                record_addr;
+  logic            [        LEVEL_W-1:0]                      record_level;
 
   // fq drops the reads it has not shown from the cycle of the stop pulse,
   // the cycle after the fault pulse, because the scan's drain starts a cycle
@@ -198,6 +213,8 @@ module psb_resume
       .i_rreq_ready      (i_rreq_ready),
       .o_rreq            (o_rreq),
       .i_read_idle       (i_read_idle),
+      .o_retry_offset    (retry_offset),
+      .o_seal_bank       (seal_bank),
       .o_gen_min         (gen_min),
       .o_gen_max         (gen_max),
       .o_candidate       (candidate),
@@ -213,12 +230,21 @@ module psb_resume
       .o_want_position   (want_position),
       .o_want_addr       (want_addr),
       .i_page_done       (page_done),
+      .i_page_retry      (page_retry),
       .i_page_done_place (page_done_place),
       .i_fetch_empty     (fetch_empty),
       .i_page_found      (page_found),
       .i_page_conflict   (page_conflict),
       .i_page_chunk_fails(page_chunk_fails),
+      .i_page_retried    (page_retried),
+      .i_page_recovered  (page_recovered),
+      .i_page_position   (page_position),
+      .i_page_addr       (page_addr),
       .o_fetch_clear     (fetch_clear),
+      .i_query_place     (query_place),
+      .o_query_level     (query_level),
+      .o_query_first     (query_first),
+      .o_query_last      (query_last),
       .o_list_read       (list_read),
       .o_list_index      (list_index),
       .i_list_grant      (list_grant),
@@ -233,6 +259,7 @@ module psb_resume
       .o_record_type     (record_type),
       .o_record_earlier  (record_earlier),
       .o_record_addr     (record_addr),
+      .o_record_level    (record_level),
       .o_lookup          (lookup),
       .o_lookup_seq      (lookup_seq),
       .i_unplaced        (unplaced),
@@ -241,7 +268,8 @@ module psb_resume
       .o_pages           (o_pages),
       .o_counters        (o_counters),
       .o_events          (o_events),
-      .o_newest_gen      (o_newest_gen)
+      .o_newest_gen      (o_newest_gen),
+      .o_retry_fail_arg  (o_retry_fail_arg)
   );
 
   psb_resume_fetch u_fetch (
@@ -262,12 +290,21 @@ module psb_resume
       .i_res_valid       (page_res_valid),
       .o_res_ready       (page_res_ready),
       .i_res             (page_res),
+      .o_query_place     (query_place),
+      .i_query_level     (query_level),
+      .i_query_first     (query_first),
+      .i_query_last      (query_last),
       .o_page_done       (page_done),
+      .o_page_retry      (page_retry),
       .o_page_done_place (page_done_place),
       .o_empty           (fetch_empty),
       .o_page_found      (page_found),
       .o_page_conflict   (page_conflict),
       .o_page_chunk_fails(page_chunk_fails),
+      .o_page_retried    (page_retried),
+      .o_page_recovered  (page_recovered),
+      .o_page_position   (page_position),
+      .o_page_addr       (page_addr),
       .o_crc_read        (crc_read),
       .o_crc_seq         (crc_seq),
       .i_crc             (page_crc),
@@ -291,7 +328,7 @@ module psb_resume
         .i_gen_min        (gen_min),
         .i_gen_max        (gen_max),
         .i_candidate      (candidate),
-        .i_links          (links_r),
+        .i_links          (links_r[seal_bank]),
         .o_link_count_we  (link_count_we[lane]),
         .o_link_count     (link_count[lane]),
         .o_link_we        (link_we[lane]),
@@ -366,15 +403,15 @@ module psb_resume
     end
   end
 
-  // Links of the last seal read
+  // Links of the last seal read into each bank
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < DECODERS; lane++) begin
       if (link_count_we[lane]) begin
-        links_r.count <= link_count[lane];
+        links_r[seal_bank].count <= link_count[lane];
       end
       if (link_we[lane]) begin
-        links_r.first[link_index[lane]]      <= link_first[lane];
-        links_r.generation[link_index[lane]] <= link_generation[lane];
+        links_r[seal_bank].first[link_index[lane]]      <= link_first[lane];
+        links_r[seal_bank].generation[link_index[lane]] <= link_generation[lane];
       end
     end
   end
@@ -386,6 +423,7 @@ module psb_resume
       .i_rst_n         (i_rst_n),
       .i_busy          (o_busy),
       .i_pages         (o_pages),
+      .i_retry_offset  (retry_offset),
       .i_win_valid     (i_win_valid),
       .o_win_ready     (o_win_ready),
       .i_win_write     (i_win_write),
@@ -399,6 +437,7 @@ module psb_resume
       .o_list_chan     (list_chan),
       .o_list_die      (list_die),
       .o_list_block    (list_block),
+      .i_seal_bank     (seal_bank),
       .i_crc_we        (crc_we),
       .i_crc_addr      (crc_addr),
       .i_crc_data      (crc_data),
@@ -413,6 +452,7 @@ module psb_resume
       .i_record_type   (record_type),
       .i_record_earlier(record_earlier),
       .i_record_addr   (record_addr),
+      .i_record_level  (record_level),
       .i_lookup        (lookup),
       .i_lookup_seq    (lookup_seq),
       .o_unplaced      (unplaced),
@@ -446,7 +486,8 @@ module psb_resume
 
   property p_events_own;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (o_events & ~((EVENTS'(1) << EV_RESUME_DONE) | (EVENTS'(1) << EV_RESUME_STOPPED))) == '0;
+        (o_events & ~((EVENTS'(1) << EV_RESUME_DONE) | (EVENTS'(1) << EV_RESUME_STOPPED) |
+        (EVENTS'(1) << EV_RETRY_FAIL))) == '0;
   endproperty
   a_events_own :
   assert property (p_events_own)

@@ -1,10 +1,12 @@
 // Page verdicts of pass 2. The walk hands us each page it wants read in full,
-// and we hold it in the slot of its die until the verdict of that read. We
-// take one verdict at a time and run it through a few steps: read the slot,
-// look up the seal's CRC and the page table entry, then write the entry when
-// the copy passes and sits lower in the scan than the stored one. Every page
-// table update goes through this one path, so the result is the same in
-// whatever order the verdicts come.
+// and we hold it in the slot of its die until the final verdict of that read.
+// We take one verdict at a time. An attempt with an uncorrectable codeword
+// and a level left goes back to the walk for the next attempt. Otherwise we
+// read the slot, look up the seal's CRC and the page table entry, then write
+// the entry when the copy passes and is preferred over the stored one: level
+// 0 first, then the lower scan position. Every page table update goes
+// through this one path, so the result is the same in whatever order the
+// verdicts come.
 module psb_resume_fetch
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -40,13 +42,24 @@ module psb_resume_fetch
     input  verdict_t i_res,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // attempt of the verdict's read, from the walk
+    output logic [PLACE_W-1:0] o_query_place,
+    input  logic [LEVEL_W-1:0] i_query_level,
+    input  logic               i_query_first,
+    input  logic               i_query_last,
+
     // to the scan
-    output logic               o_page_done,
-    output logic [PLACE_W-1:0] o_page_done_place,
-    output logic               o_empty,
-    output logic               o_page_found,
-    output logic               o_page_conflict,
-    output logic [        4:0] o_page_chunk_fails,
+    output logic                      o_page_done,
+    output logic                      o_page_retry,
+    output logic        [PLACE_W-1:0] o_page_done_place,
+    output logic                      o_empty,
+    output logic                      o_page_found,
+    output logic                      o_page_conflict,
+    output logic        [        4:0] o_page_chunk_fails,
+    output logic                      o_page_retried,
+    output logic                      o_page_recovered,
+    output position_t                 o_page_position,
+    output flash_addr_t               o_page_addr,
 
     // seal CRC of a page, the cycle after the read
     output logic             o_crc_read,
@@ -58,7 +71,7 @@ module psb_resume_fetch
     output logic                        o_page_write,
     output logic            [SEQ_W-1:0] o_page_seq,
     output manifest_entry_t             o_page_entry,
-    // only the valid bit and position of the stored entry are compared
+    // only the valid bit, position and level of the stored entry are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  manifest_entry_t             i_page_entry
     /* verilator lint_on UNUSEDSIGNAL */
@@ -104,9 +117,17 @@ module psb_resume_fetch
   logic                    crc_ok_r;
   logic                    stored_valid_r;
   position_t               stored_position_r;
+  logic      [LEVEL_W-1:0] stored_level_r;
   logic                    decide;
   logic                    pass;
   logic                    lower;
+  logic                    preferred;
+
+  // attempt of the read
+  logic      [LEVEL_W-1:0] level_r;
+  logic                    first_r;
+  logic                    last_r;
+  logic                    retry;
 
   // Slot contents, one entry a die
   assign want_in = '{
@@ -138,12 +159,15 @@ module psb_resume_fetch
   assign o_res_ready = i_rst_n && state_r == ST_IDLE;
   assign take = i_res_valid && o_res_ready;
 
+  // Only an attempt of a running scan gets another, and a stop ends the read.
+  assign retry = (state_r == ST_WANT) && !decoded_r && !last_r && !drop_r && !i_drain;
+
   always_comb begin
     state_nxt = state_r;
     unique case (state_r)
       ST_IDLE:    if (take) state_nxt = ST_SLOT;
       ST_SLOT:    state_nxt = ST_WANT;
-      ST_WANT:    state_nxt = ST_LOOKUP;
+      ST_WANT:    state_nxt = retry ? ST_IDLE : ST_LOOKUP;
       ST_LOOKUP:  state_nxt = ST_COMPARE;
       ST_COMPARE: state_nxt = ST_DECIDE;
       ST_DECIDE:  state_nxt = ST_IDLE;
@@ -159,6 +183,11 @@ module psb_resume_fetch
       chunk_fails_r <= i_res.chunk_fails;
       drop_r        <= i_drain;
     end
+    if (state_r == ST_SLOT) begin
+      level_r <= i_query_level;
+      first_r <= i_query_first;
+      last_r  <= i_query_last;
+    end
     if (state_r == ST_WANT) begin
       want_r <= slot_rdata;
     end
@@ -166,8 +195,11 @@ module psb_resume_fetch
       crc_ok_r <= i_crc == res_crc_r;
       stored_valid_r    <= i_page_entry.valid;
       stored_position_r <= i_page_entry.position;
+      stored_level_r    <= i_page_entry.level;
     end
   end
+
+  assign o_query_place = place_r;
 
   // Table reads and the write
   assign o_crc_read = state_r == ST_LOOKUP && !drop_r;
@@ -175,25 +207,36 @@ module psb_resume_fetch
   assign o_page_read = o_crc_read;
   assign o_page_seq = want_r.seq;
 
+  // A copy read at level 0 beats one read at a shifted level, and between
+  // equals the lower scan position wins.
   assign decide = state_r == ST_DECIDE;
   assign pass = decoded_r && crc_ok_r;
   assign lower = want_r.position < stored_position_r;
+  assign preferred = !stored_valid_r || ((level_r == '0) && (stored_level_r != '0)) ||
+      (((level_r == '0) == (stored_level_r == '0)) && lower);
 
-  assign o_page_write = decide && !drop_r && pass && (!stored_valid_r || lower);
+  assign o_page_write = decide && !drop_r && pass && preferred;
   assign o_page_entry = '{
           valid: 1'b1,
           ptype: want_r.ptype,
           earlier: want_r.earlier,
           addr: want_r.addr,
           position: want_r.position,
-          level: '0
+          level: level_r
       };
 
   assign o_page_found = decide && !drop_r && pass && !stored_valid_r;
   assign o_page_conflict = decide && !drop_r && !pass;
   assign o_page_chunk_fails = chunk_fails_r;
   assign o_page_done = decide;
+  assign o_page_retry = retry;
   assign o_page_done_place = place_r;
+
+  // a read counts as retried once, at its final verdict
+  assign o_page_retried = decide && !drop_r && !first_r;
+  assign o_page_recovered = decide && !drop_r && !first_r && decoded_r;
+  assign o_page_position = want_r.position;
+  assign o_page_addr = want_r.addr;
 
   assign o_empty = valid_r == '0 && state_r == ST_IDLE;
 
@@ -204,6 +247,7 @@ module psb_resume_fetch
     issued_nxt = issued_r;
     if (request_page && i_rreq_ready) issued_nxt[request_place] = 1'b1;
     if (decide) valid_nxt[place_r] = 1'b0;
+    if (retry) issued_nxt[place_r] = 1'b0;
     if (i_drain) begin
       for (int place = 0; place < PLACES; place++) begin
         if (!issued_r[place] && !(request_page && request_place == PLACE_W'(place))) begin
@@ -287,12 +331,47 @@ module psb_resume_fetch
   else $error("psb_resume_fetch slot %0d freed while not held", place_r);
 
   property p_write_lower;
-    @(posedge i_clk) disable iff (!i_rst_n) o_page_write |-> !stored_valid_r ||
-        want_r.position < stored_position_r;
+    @(posedge i_clk) disable iff (!i_rst_n) o_page_write && stored_valid_r &&
+        (level_r == '0) == (stored_level_r == '0) |-> want_r.position < stored_position_r;
   endproperty
   a_write_lower :
   assert property (p_write_lower)
   else $error("psb_resume_fetch page %0d replaced by a copy no lower in the scan", want_r.seq);
+
+  property p_keep_level0;
+    @(posedge i_clk) disable iff (!i_rst_n) o_page_write && stored_valid_r |->
+        stored_level_r != '0 || level_r == '0;
+  endproperty
+  a_keep_level0 :
+  assert property (p_keep_level0)
+  else $error("psb_resume_fetch page %0d read at level 0 replaced by a shifted copy", want_r.seq);
+
+  // only an attempt with an uncorrectable codeword is retried
+  property p_retry_failed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_page_retry |-> !decoded_r && !last_r &&
+        valid_r[place_r] && issued_r[place_r];
+  endproperty
+  a_retry_failed :
+  assert property (p_retry_failed)
+  else $error("psb_resume_fetch page retry of a read that decoded or has no level left");
+
+  property p_retried_first;
+    @(posedge i_clk) disable iff (!i_rst_n) o_page_recovered |-> o_page_retried;
+  endproperty
+  a_retried_first :
+  assert property (p_retried_first)
+  else $error("psb_resume_fetch read recovered without a retry");
+
+  c_page_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_page_retry);
+
+  c_shifted_replaced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_page_write && stored_valid_r && stored_level_r != '0 && level_r == '0 && !lower);
+
+  c_shifted_loses :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && !drop_r && pass && stored_valid_r && stored_level_r == '0 && level_r != '0 && lower);
 
   property p_clear_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_clear |-> state_r == ST_IDLE && !i_res_valid;

@@ -1,10 +1,11 @@
 // Generations seen in pass 1 of the resume scan. We keep the newest accepted
 // generation G, the four seal copies of G and of G - 1 with the lowest scan
-// positions, and how many accepted trailers each holds. Copies are inserted in
-// position order because verdicts come in any order, and a copy of a page that
-// is already kept (a block listed twice) only moves that copy down. When a
-// newer generation turns up, G moves down to G - 1 if it is exactly one below,
-// and every trailer that drops out of the pair is counted as stale.
+// positions and the levels their trailers decoded at, and how many accepted
+// trailers each generation holds. Copies are inserted in position order
+// because verdicts come in any order, and a copy of a page that is already
+// kept (a block listed twice) only moves that copy down. When a newer
+// generation turns up, G moves down to G - 1 if it is exactly one below, and
+// every trailer that drops out of the pair is counted as stale.
 module psb_resume_newest
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -16,30 +17,36 @@ module psb_resume_newest
     input logic i_clear,
 
     // one accepted trailer of pass 1
-    input logic                    i_take,
-    input logic        [GEN_W-1:0] i_generation,
-    input logic                    i_seal,
-    input flash_addr_t             i_addr,
-    input position_t               i_position,
+    input logic                      i_take,
+    input logic        [  GEN_W-1:0] i_generation,
+    input logic                      i_seal,
+    input flash_addr_t               i_addr,
+    input position_t                 i_position,
+    input logic        [LEVEL_W-1:0] i_level,
 
-    output logic                                  o_newest_valid,
-    output logic        [  GEN_W-1:0]             o_newest,
-    output logic        [        1:0][COPY_W-1:0] o_copy_count,
-    output flash_addr_t [        1:0][COPIES-1:0] o_copy_addr,
-    output logic        [TALLY_W-1:0]             o_stale
+    output logic                                               o_newest_valid,
+    output logic        [  GEN_W-1:0]                          o_newest,
+    output logic        [        1:0][COPY_W-1:0]              o_copy_count,
+    output flash_addr_t [        1:0][COPIES-1:0]              o_copy_addr,
+    output position_t   [        1:0][COPIES-1:0]              o_copy_position,
+    output logic        [        1:0][COPIES-1:0][LEVEL_W-1:0] o_copy_level,
+    output logic        [TALLY_W-1:0]                          o_stale
 );
 
   // copies of one generation, lowest position first
   typedef struct packed {
-    logic [COPY_W-1:0]        count;
-    position_t [COPIES-1:0]   position;
-    flash_addr_t [COPIES-1:0] addr;
+    logic [COPY_W-1:0]              count;
+    position_t [COPIES-1:0]         position;
+    flash_addr_t [COPIES-1:0]       addr;
+    logic [COPIES-1:0][LEVEL_W-1:0] level;
   } copies_t;
 
   // A copy with the address of a kept one is the same page seen through a
   // second list entry. It takes no new place, and only a lower position moves
-  // the kept copy down, shifting the copies between up by one.
-  function automatic copies_t insert(copies_t copies, position_t position, flash_addr_t addr);
+  // the kept copy down, with the level read there, shifting the copies between
+  // up by one.
+  function automatic copies_t insert(copies_t copies, position_t position, flash_addr_t addr,
+                                     logic [LEVEL_W-1:0] level);
     copies_t result;
     logic [COPY_W-1:0] slot;
     logic [COPY_W-1:0] last;
@@ -63,9 +70,11 @@ module psb_resume_newest
       if (COPY_W'(copy) == slot && slot <= last) begin
         result.position[copy] = position;
         result.addr[copy]     = addr;
+        result.level[copy]    = level;
       end else if (COPY_W'(copy) > slot && COPY_W'(copy) <= last) begin
         result.position[copy] = copies.position[copy-1];
         result.addr[copy]     = copies.addr[copy-1];
+        result.level[copy]    = copies.level[copy-1];
       end
     end
     if (!same && copies.count != COPY_W'(COPIES)) begin
@@ -126,16 +135,17 @@ module psb_resume_newest
           copies_nxt[0].count       = COPY_W'(1);
           copies_nxt[0].position[0] = i_position;
           copies_nxt[0].addr[0]     = i_addr;
+          copies_nxt[0].level[0]    = i_level;
         end
       end else if (i_generation == newest_r) begin
         tally_newest_nxt = tally_newest_r + 1'b1;
         if (i_seal) begin
-          copies_nxt[0] = insert(copies_r[0], i_position, i_addr);
+          copies_nxt[0] = insert(copies_r[0], i_position, i_addr, i_level);
         end
       end else if (i_generation == newest_minus_one) begin
         tally_below_nxt = tally_below_r + 1'b1;
         if (i_seal) begin
-          copies_nxt[1] = insert(copies_r[1], i_position, i_addr);
+          copies_nxt[1] = insert(copies_r[1], i_position, i_addr, i_level);
         end
       end else begin
         stale_nxt = stale_r + 1'b1;
@@ -171,7 +181,9 @@ module psb_resume_newest
 
   for (genvar list = 0; list < 2; list++) begin : g_out
     assign o_copy_count[list] = copies_r[list].count;
-    assign o_copy_addr[list]  = copies_r[list].addr;
+    assign o_copy_addr[list] = copies_r[list].addr;
+    assign o_copy_position[list] = copies_r[list].position;
+    assign o_copy_level[list] = copies_r[list].level;
   end
 
 `ifndef SYNTHESIS
@@ -274,6 +286,39 @@ module psb_resume_newest
 
   c_same_page :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) sva_same_page);
+
+  // a copy moved down takes the level read at its new position
+  flash_addr_t               sva_addr_r;
+  logic        [LEVEL_W-1:0] sva_level_r;
+  logic        [        1:0] sva_list_r;
+  logic                      sva_moved_r;
+  logic                      sva_level_kept;
+
+  always_ff @(posedge i_clk) begin
+    sva_addr_r  <= i_addr;
+    sva_level_r <= i_level;
+    sva_list_r  <= sva_list_hit;
+    sva_moved_r <= sva_same_lower && !i_clear;
+  end
+
+  always_comb begin
+    sva_level_kept = 1'b0;
+    for (int list = 0; list < 2; list++) begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        if (sva_list_r[list] && COPY_W'(copy) < copies_r[list].count &&
+            copies_r[list].addr[copy] == sva_addr_r && copies_r[list].level[copy] == sva_level_r) begin
+          sva_level_kept = 1'b1;
+        end
+      end
+    end
+  end
+
+  property p_moved_level;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_moved_r |-> sva_level_kept;
+  endproperty
+  a_moved_level :
+  assert property (p_moved_level)
+  else $error("psb_resume_newest seal copy moved down without the level read there");
 
   // The walk reads the entries of a die in list order, so in the engine the
   // second copy of a page always sits higher. Only a unit bench reaches this.

@@ -1,9 +1,11 @@
 // Memories of the resume engine and the scan window onto them. The scan list
 // and the manifest each sit in one single-port RAM that firmware and the scan
 // share, with the window first. Each manifest entry also keeps the scan
-// position of its copy, which only fetch sees. The seal's page CRC list and
-// not-placed bits are written from the seal stream and read by sequence
-// number in pass 2, the CRCs by fetch and the not-placed bits by the scan.
+// position of its copy, which only fetch sees, and the level it decoded at,
+// which the window shows with that level's offset. The seal's page CRC list
+// and not-placed bits are written from the seal stream into one of two banks
+// and read by sequence number in pass 2, the CRCs by fetch and the not-placed
+// bits by the scan.
 module psb_resume_table
   import psb_pkg::*;
   import psb_resume_pkg::*;
@@ -22,6 +24,9 @@ module psb_resume_table
 
     input logic                 i_busy,
     input logic [SEQ_CNT_W-1:0] i_pages,
+
+    // retry table of the last RESUME, for the level words
+    input logic [RETRY_LEVELS:1][OFFSET_W-1:0] i_retry_offset,
 
     // scan window
     input  logic                  i_win_valid,
@@ -43,7 +48,8 @@ module psb_resume_table
     output logic [       DIE_W-1:0] o_list_die,
     output logic [     BLOCK_W-1:0] o_list_block,
 
-    // seal records
+    // seal records, in the bank of the copy being read or used
+    input logic                       i_seal_bank,
     input logic                       i_crc_we,
     input logic [     CRC_ADDR_W-1:0] i_crc_addr,
     input logic [         BEAT_W-1:0] i_crc_data,
@@ -52,14 +58,15 @@ module psb_resume_table
     input logic [         BEAT_W-1:0] i_unplaced_data,
 
     // page table clear and the seal entry
-    input  logic                    i_clear,
-    input  logic        [SEQ_W-1:0] i_clear_count,
-    output logic                    o_clear_busy,
-    input  logic                    i_record,
-    input  logic        [SEQ_W-1:0] i_record_seq,
-    input  logic        [      2:0] i_record_type,
-    input  logic                    i_record_earlier,
-    input  flash_addr_t             i_record_addr,
+    input  logic                      i_clear,
+    input  logic        [  SEQ_W-1:0] i_clear_count,
+    output logic                      o_clear_busy,
+    input  logic                      i_record,
+    input  logic        [  SEQ_W-1:0] i_record_seq,
+    input  logic        [        2:0] i_record_type,
+    input  logic                      i_record_earlier,
+    input  flash_addr_t               i_record_addr,
+    input  logic        [LEVEL_W-1:0] i_record_level,
 
     // not-placed lookup of the scan, bit out the cycle after
     input  logic             i_lookup,
@@ -83,11 +90,14 @@ module psb_resume_table
   localparam int MANIFEST_W = $bits(manifest_entry_t);
   localparam int MANIFEST_ADDR_W = $clog2(MAX_PAGES);
   localparam int MANIFEST_BASE = 4096;
+  localparam int LEVEL_BASE = 1024;
+  localparam int LEVEL_OFFSET_LSB = 8;
 
   typedef enum logic [1:0] {
     WIN_ZERO,
     WIN_LIST,
-    WIN_MANIFEST
+    WIN_MANIFEST,
+    WIN_LEVEL
   } win_kind_e;
 
   // window pipeline
@@ -104,7 +114,10 @@ module psb_resume_table
   logic            [     APB_DATA_W-1:0] win_rdata;
   logic                                  win_list;
   logic                                  win_manifest;
+  logic                                  win_level;
   logic            [     APB_ADDR_W-1:0] manifest_index;
+  logic            [     APB_ADDR_W-1:0] level_index;
+  logic            [       OFFSET_W-1:0] offset_of         [RETRY_LEVELS+1];
 
   // scan list RAM
   logic                                  list_en;
@@ -129,6 +142,7 @@ module psb_resume_table
   logic            [         BEAT_W-1:0] crc_rdata;
   logic                                  unplaced_en;
   logic            [UNPLACED_ADDR_W-1:0] unplaced_addr;
+  logic            [MANIFEST_ADDR_W-1:0] manifest_win_addr;
   logic            [         BEAT_W-1:0] unplaced_rdata;
   logic            [                5:0] lookup_bit_r;
   logic                                  crc_high_r;
@@ -138,14 +152,27 @@ module psb_resume_table
   // answer comes three cycles after the request was taken.
   assign o_win_ready = i_rst_n && !win_request_r && !win_read_r && !win_rvalid_r;
   assign manifest_index = win_addr_r - APB_ADDR_W'(MANIFEST_BASE);
+  assign level_index = win_addr_r - APB_ADDR_W'(LEVEL_BASE);
   assign win_list = (win_addr_r < APB_ADDR_W'(LIST_ENTRIES));
   assign win_manifest = (win_addr_r >= APB_ADDR_W'(MANIFEST_BASE)) &&
       (manifest_index < APB_ADDR_W'(MAX_PAGES)) && (manifest_index < APB_ADDR_W'(i_pages));
+  assign win_level = (win_addr_r >= APB_ADDR_W'(LEVEL_BASE)) &&
+      (level_index < APB_ADDR_W'(MAX_PAGES)) && (level_index < APB_ADDR_W'(i_pages));
+  assign manifest_win_addr = MANIFEST_ADDR_W'(win_manifest ? manifest_index : level_index);
 
   always_comb begin
     win_kind = WIN_ZERO;
     if (win_list && !win_write_r) win_kind = WIN_LIST;
     if (win_manifest && !win_write_r && !win_busy_r) win_kind = WIN_MANIFEST;
+    if (win_level && !win_write_r && !win_busy_r) win_kind = WIN_LEVEL;
+  end
+
+  // A cleared entry holds level 0, whose offset is 0, so its word reads zero.
+  always_comb begin
+    offset_of[0] = '0;
+    for (int level = 1; level <= RETRY_LEVELS; level++) begin
+      offset_of[level] = i_retry_offset[level];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -173,6 +200,10 @@ module psb_resume_table
         win_rdata[30:28] = manifest_rdata.ptype;
         win_rdata[27]    = manifest_rdata.earlier;
         win_rdata[26:0]  = manifest_rdata.addr;
+      end
+      WIN_LEVEL: begin
+        win_rdata[LEVEL_W-1:0] = manifest_rdata.level;
+        win_rdata[LEVEL_OFFSET_LSB+:OFFSET_W] = offset_of[manifest_rdata.level];
       end
       default: ;
     endcase
@@ -229,9 +260,9 @@ module psb_resume_table
     manifest_we    = 1'b0;
     manifest_addr  = MANIFEST_ADDR_W'(i_page_seq);
     manifest_wdata = i_page_entry;
-    if (win_request_r && win_kind == WIN_MANIFEST) begin
+    if (win_request_r && win_kind inside {WIN_MANIFEST, WIN_LEVEL}) begin
       manifest_en   = 1'b1;
-      manifest_addr = MANIFEST_ADDR_W'(manifest_index);
+      manifest_addr = manifest_win_addr;
     end else if (clear_r) begin
       manifest_en    = 1'b1;
       manifest_we    = 1'b1;
@@ -247,7 +278,7 @@ module psb_resume_table
           earlier: i_record_earlier,
           addr: i_record_addr,
           position: '0,
-          level: '0
+          level: i_record_level
       };
     end else if (i_page_read || i_page_write) begin
       manifest_en = 1'b1;
@@ -282,18 +313,20 @@ module psb_resume_table
 
   assign o_page_entry = manifest_rdata;
 
-  // Page CRC list, two pages a word as in the seal payload
+  // Page CRC list, two pages a word as in the seal payload. A seal copy
+  // that passes at a shifted level is kept while the check reads on, so its
+  // records need a bank that the next copy does not write.
   assign crc_en = i_crc_we || i_crc_read;
   assign crc_addr = i_crc_we ? i_crc_addr : CRC_ADDR_W'(i_crc_seq >> 1);
 
   psb_ram_sp #(
       .WIDTH(BEAT_W),
-      .DEPTH(CRC_WORDS)
+      .DEPTH(2 * CRC_WORDS)
   ) u_crc (
       .i_clk  (i_clk),
       .i_en   (crc_en),
       .i_we   (i_crc_we),
-      .i_addr (crc_addr),
+      .i_addr ({crc_addr, i_seal_bank}),
       .i_wdata(i_crc_data),
       .o_rdata(crc_rdata)
   );
@@ -306,12 +339,12 @@ module psb_resume_table
 
   psb_ram_sp #(
       .WIDTH(BEAT_W),
-      .DEPTH(UNPLACED_WORDS)
+      .DEPTH(2 * UNPLACED_WORDS)
   ) u_unplaced (
       .i_clk  (i_clk),
       .i_en   (unplaced_en),
       .i_we   (i_unplaced_we),
-      .i_addr (unplaced_addr),
+      .i_addr ({unplaced_addr, i_seal_bank}),
       .i_wdata(i_unplaced_data),
       .o_rdata(unplaced_rdata)
   );
@@ -364,7 +397,7 @@ module psb_resume_table
   else $error("psb_resume_table window request not answered in time");
 
   property p_manifest_port;
-    @(posedge i_clk) disable iff (!i_rst_n) (win_request_r && win_kind == WIN_MANIFEST) |->
+    @(posedge i_clk) disable iff (!i_rst_n) (win_request_r && win_kind inside {WIN_MANIFEST, WIN_LEVEL}) |->
         !clear_r && !i_record && !i_page_read && !i_page_write;
   endproperty
   a_manifest_port :
@@ -401,6 +434,17 @@ module psb_resume_table
   a_clear_in_range :
   assert property (p_clear_in_range)
   else $error("psb_resume_table clear beyond the page table");
+
+  // a bank holds the records of one copy, so it does not move while written
+  property p_bank_steady;
+    @(posedge i_clk) disable iff (!i_rst_n) i_crc_we || i_unplaced_we |=>
+        !(i_crc_we || i_unplaced_we) || $stable(
+        i_seal_bank
+    );
+  endproperty
+  a_bank_steady :
+  assert property (p_bank_steady)
+  else $error("psb_resume_table seal bank moved while a copy was written");
 
   property p_seq_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
