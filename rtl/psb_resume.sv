@@ -159,6 +159,7 @@ module psb_resume
   logic                                                       query_first;
   logic                                                       query_last;
   logic                                                       fetch_empty;
+  logic                                                       fetch_idle;
   logic                                                       page_found;
   logic                                                       page_conflict;
   logic            [                4:0]                      page_chunk_fails;
@@ -233,6 +234,7 @@ module psb_resume
       .i_page_retry      (page_retry),
       .i_page_done_place (page_done_place),
       .i_fetch_empty     (fetch_empty),
+      .i_fetch_idle      (fetch_idle),
       .i_page_found      (page_found),
       .i_page_conflict   (page_conflict),
       .i_page_chunk_fails(page_chunk_fails),
@@ -298,6 +300,7 @@ module psb_resume
       .o_page_retry      (page_retry),
       .o_page_done_place (page_done_place),
       .o_empty           (fetch_empty),
+      .o_idle            (fetch_idle),
       .o_page_found      (page_found),
       .o_page_conflict   (page_conflict),
       .o_page_chunk_fails(page_chunk_fails),

@@ -53,6 +53,7 @@ module psb_resume_fetch
     output logic                      o_page_retry,
     output logic        [PLACE_W-1:0] o_page_done_place,
     output logic                      o_empty,
+    output logic                      o_idle,
     output logic                      o_page_found,
     output logic                      o_page_conflict,
     output logic        [        4:0] o_page_chunk_fails,
@@ -239,6 +240,7 @@ module psb_resume_fetch
   assign o_page_addr = want_r.addr;
 
   assign o_empty = valid_r == '0 && state_r == ST_IDLE;
+  assign o_idle = state_r == ST_IDLE;
 
   // Slot state. A stop drops the wants whose read was never asked for,
   // because the walk that would have asked has gone.

@@ -59,6 +59,7 @@ module psb_resume_scan
     input  logic                      i_page_retry,
     input  logic        [PLACE_W-1:0] i_page_done_place,
     input  logic                      i_fetch_empty,
+    input  logic                      i_fetch_idle,
     input  logic                      i_page_found,
     input  logic                      i_page_conflict,
     input  logic        [        4:0] i_page_chunk_fails,
@@ -216,6 +217,7 @@ module psb_resume_scan
   logic        [    COUNTERS-1:0]                             count;
   logic        [    COUNTERS-1:0][COUNTER_W-1:0]              amount;
   logic                                                       settled;
+  logic                                                       drained;
   logic                                                       done_nxt;
 
   // failed retried reads for RETRY_FAIL, the scan's own and fetch's pages
@@ -235,6 +237,8 @@ module psb_resume_scan
   assign stopping = (state_r == S_DRAIN);
   assign settled = !o_rreq_valid && i_check_idle && i_read_idle && !i_clear_busy &&
       i_fetch_empty && walk_idle;
+  assign drained = !o_rreq_valid && i_check_idle && i_read_idle && !i_clear_busy &&
+      i_fetch_idle && walk_idle;
 
   // the fall-back sets every entry's level to 0
   assign kept_levels = !below_r && (phase_r != PH_PASS1);
@@ -483,10 +487,20 @@ module psb_resume_scan
       end
 
       // Every read asked for is back before we report
-      S_FINISH, S_DRAIN: begin
+      S_FINISH: begin
         if (settled) begin
           state_nxt = S_IDLE;
           done_nxt  = 1'b1;
+        end
+      end
+
+      // A page read that fq dropped unshown never gets a verdict, so its
+      // fetch slot is cleared once fq and the checkers are empty.
+      S_DRAIN: begin
+        if (drained) begin
+          o_fetch_clear = 1'b1;
+          state_nxt     = S_IDLE;
+          done_nxt      = 1'b1;
         end
       end
 
