@@ -10,5 +10,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/psb_gf_pkg.sv"
 // The top's MAX_PAGES parameter is the build's own limit and deliberately
 // shadows the package constant, which is the limit of the widest build.
 lint_off -rule VARHIDDEN -file "*/psb_top.sv" -match "*MAX_PAGES*"
-// The RETRY_FAIL argument of resume is not yet taken by the register block.
-lint_off -rule PINMISSING -file "*/psb_top.sv" -match "*o_retry_fail_arg*"

@@ -171,11 +171,11 @@ package psb_pkg;
   } flash_addr_t;
 
   typedef struct packed {
-    flash_op_e          op;
-    logic [DIE_W-1:0]   die;
-    logic [BLOCK_W-1:0] block;
-    logic [PAGE_W-1:0]  page;
-    logic [FTAG_W-1:0]  tag;
+    flash_op_e           op;
+    logic [DIE_W-1:0]    die;
+    logic [BLOCK_W-1:0]  block;
+    logic [PAGE_W-1:0]   page;
+    logic [FTAG_W-1:0]   tag;
     logic [OFFSET_W-1:0] read_offset;
   } flash_cmd_t;
 
@@ -331,48 +331,48 @@ package psb_pkg;
   // Configuration held by regs, read by every unit
   typedef struct packed {
     // power monitor
-    logic [PG_LINES-1:0]     pg_enable;
-    logic [15:0]             fault_window;
-    logic [15:0]             debounce_window;
-    logic [3:0]              iir_shift;
-    logic [11:0]             v_dropout;
-    logic [15:0]             cap_coeff;
-    logic [15:0]             stale_timeout;
-    logic [31:0]             health_interval;
-    logic [15:0]             health_pulse;
-    logic [15:0]             health_settle;
-    logic [15:0]             health_current;
-    logic [15:0]             cap_min;
-    logic [15:0]             cap_max;
-    logic [15:0]             cap_alarm;
+    logic [PG_LINES-1:0]                 pg_enable;
+    logic [15:0]                         fault_window;
+    logic [15:0]                         debounce_window;
+    logic [3:0]                          iir_shift;
+    logic [11:0]                         v_dropout;
+    logic [15:0]                         cap_coeff;
+    logic [15:0]                         stale_timeout;
+    logic [31:0]                         health_interval;
+    logic [15:0]                         health_pulse;
+    logic [15:0]                         health_settle;
+    logic [15:0]                         health_current;
+    logic [15:0]                         cap_min;
+    logic [15:0]                         cap_max;
+    logic [15:0]                         cap_alarm;
     // sequencer
-    logic [31:0]             shed_budget;
-    logic [31:0]             quiesce_budget;
-    logic [31:0]             drain_budget;
-    logic [31:0]             journal_budget;
-    logic [31:0]             seal_budget;
-    logic [SHED_DOMAINS-1:0] shed_mask;
-    logic [31:0]             energy_per_entry;
-    logic [31:0]             energy_reserve;
-    logic [GEN_W-1:0]        generation;
+    logic [31:0]                         shed_budget;
+    logic [31:0]                         quiesce_budget;
+    logic [31:0]                         drain_budget;
+    logic [31:0]                         journal_budget;
+    logic [31:0]                         seal_budget;
+    logic [SHED_DOMAINS-1:0]             shed_mask;
+    logic [31:0]                         energy_per_entry;
+    logic [31:0]                         energy_reserve;
+    logic [GEN_W-1:0]                    generation;
     // flash geometry
-    logic [MAX_CHANNELS-1:0] chan_enable;
-    logic [2:0]              dies;
-    logic [PAGE_W:0]         pages_per_block;
+    logic [MAX_CHANNELS-1:0]             chan_enable;
+    logic [2:0]                          dies;
+    logic [PAGE_W:0]                     pages_per_block;
     // DRAM ranges
-    logic [AXI_ADDR_W-1:0]   cache_base;
-    logic [AXI_ADDR_W-1:0]   journal_base;
-    logic [31:0]             journal_size;
-    logic [31:0]             journal_start;
-    logic [31:0]             journal_end;
-    logic                    journal_full;
-    logic [AXI_ADDR_W-1:0]   bitmap_base;
-    logic [31:0]             bitmap_len;
+    logic [AXI_ADDR_W-1:0]               cache_base;
+    logic [AXI_ADDR_W-1:0]               journal_base;
+    logic [31:0]                         journal_size;
+    logic [31:0]                         journal_start;
+    logic [31:0]                         journal_end;
+    logic                                journal_full;
+    logic [AXI_ADDR_W-1:0]               bitmap_base;
+    logic [31:0]                         bitmap_len;
     // resume
-    logic [GEN_W-1:0]        gen_min;
-    logic [GEN_W-1:0]        gen_max;
-    logic [8:0]              scan_count;
-    logic [LEVEL_W-1:0]      retry_count;
+    logic [GEN_W-1:0]                    gen_min;
+    logic [GEN_W-1:0]                    gen_max;
+    logic [8:0]                          scan_count;
+    logic [LEVEL_W-1:0]                  retry_count;
     logic [RETRY_LEVELS:1][OFFSET_W-1:0] retry_offset;
   } cfg_t;
 

@@ -74,8 +74,6 @@ module psb_resume
   localparam int UNPLACED_WORDS = (MAX_PAGES + BEAT_W - 1) / BEAT_W;
   localparam int UNPLACED_ADDR_W = (UNPLACED_WORDS > 1) ? $clog2(UNPLACED_WORDS) : 1;
   localparam int DECODER_IW = (DECODERS > 1) ? $clog2(DECODERS) : 1;
-  // RETRY_FAIL argument: [26:0] address, [29:28] kind
-  localparam int RETRY_KIND_LSB = 28;
 
   // round robin: the lowest requester above the last winner, else the lowest
   function automatic logic [DECODER_IW-1:0] next_lane(logic [DECODERS-1:0] request,
@@ -93,7 +91,6 @@ module psb_resume
 
   // scan control
   logic                                                       drain;
-  logic            [     APB_DATA_W-1:0]                      retry_fail_arg;
   logic            [          GEN_W-1:0]                      gen_min;
   logic            [          GEN_W-1:0]                      gen_max;
   logic            [          GEN_W-1:0]                      candidate;
@@ -276,12 +273,9 @@ module psb_resume
       .o_counters        (o_counters),
       .o_events          (o_events),
       .o_newest_gen      (o_newest_gen),
-      .o_retry_fail_arg  (retry_fail_arg)
+      .o_retry_fail_addr (o_retry_fail_addr),
+      .o_retry_fail_kind (o_retry_fail_kind)
   );
-
-  // the read of the RETRY_FAIL argument, as address and kind
-  assign o_retry_fail_addr = flash_addr_t'(retry_fail_arg[$bits(flash_addr_t)-1:0]);
-  assign o_retry_fail_kind = read_kind_e'(retry_fail_arg[RETRY_KIND_LSB+:$bits(read_kind_e)]);
 
   psb_resume_fetch u_fetch (
       .i_clk             (i_clk),

@@ -81,11 +81,11 @@ package psb_resume_pkg;
 
   // page table entry; the window shows all but the scan position
   typedef struct packed {
-    logic        valid;
-    logic [2:0]  ptype;
-    logic        earlier;
-    flash_addr_t addr;
-    position_t   position;
+    logic               valid;
+    logic [2:0]         ptype;
+    logic               earlier;
+    flash_addr_t        addr;
+    position_t          position;
     logic [LEVEL_W-1:0] level;
   } manifest_entry_t;
 

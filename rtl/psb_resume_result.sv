@@ -38,16 +38,16 @@ module psb_resume_result
     input logic    [    GEN_W-1:0] i_generation,
     input logic    [SEQ_CNT_W-1:0] i_pages,
 
-    output logic [          31:0]                o_status,
-    output logic [     GEN_W-1:0]                o_generation,
-    output logic [ SEQ_CNT_W-1:0]                o_pages,
-    output logic [  COUNTERS-1:0][COUNTER_W-1:0] o_counters,
-    output logic [    EVENTS-1:0]                o_events,
-    output logic [APB_DATA_W-1:0]                o_retry_fail_arg
+    output logic        [         31:0]                o_status,
+    output logic        [    GEN_W-1:0]                o_generation,
+    output logic        [SEQ_CNT_W-1:0]                o_pages,
+    output logic        [ COUNTERS-1:0][COUNTER_W-1:0] o_counters,
+    output logic        [   EVENTS-1:0]                o_events,
+    output flash_addr_t                                o_retry_fail_addr,
+    output read_kind_e                                 o_retry_fail_kind
 );
 
   localparam int KEY_W = $bits(position_t) + STAGE_W + 1;
-  localparam int KIND_LSB = 28;
 
   function automatic logic [COUNTER_W-1:0] saturate_add(logic [COUNTER_W-1:0] count,
                                                         logic [COUNTER_W-1:0] amount);
@@ -56,23 +56,24 @@ module psb_resume_result
     return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
   endfunction
 
-  result_e                                 result_r;
-  logic                                    fell_back_r;
-  logic    [    COPY_W-1:0]                tried_r;
-  logic    [     GEN_W-1:0]                generation_r;
-  logic    [ SEQ_CNT_W-1:0]                pages_r;
-  logic    [  COUNTERS-1:0][COUNTER_W-1:0] counters_r;
-  logic    [  COUNTERS-1:0][COUNTER_W-1:0] counters_nxt;
-  logic    [    EVENTS-1:0]                events_r;
+  result_e                                    result_r;
+  logic                                       fell_back_r;
+  logic        [   COPY_W-1:0]                tried_r;
+  logic        [    GEN_W-1:0]                generation_r;
+  logic        [SEQ_CNT_W-1:0]                pages_r;
+  logic        [ COUNTERS-1:0][COUNTER_W-1:0] counters_r;
+  logic        [ COUNTERS-1:0][COUNTER_W-1:0] counters_nxt;
+  logic        [   EVENTS-1:0]                events_r;
 
   // lowest failed read so far
-  logic                                    fail_valid_r;
-  logic    [     KEY_W-1:0]                fail_key_r;
-  logic    [APB_DATA_W-1:0]                fail_arg_r;
-  logic    [           1:0][    KEY_W-1:0] key;
-  logic    [           1:0]                below;
-  logic                                    fail_take;
-  logic                                    fail_pick;
+  logic                                       fail_valid_r;
+  logic        [    KEY_W-1:0]                fail_key_r;
+  flash_addr_t                                fail_addr_r;
+  read_kind_e                                 fail_kind_r;
+  logic        [          1:0][    KEY_W-1:0] key;
+  logic        [          1:0]                below;
+  logic                                       fail_take;
+  logic                                       fail_pick;
 
   always_comb begin
     counters_nxt = counters_r;
@@ -106,12 +107,12 @@ module psb_resume_result
 
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
-      fail_arg_r <= '0;
+      fail_addr_r <= '0;
+      fail_kind_r <= RK_TRAILER;
     end else if (fail_take) begin
-      fail_key_r <= key[fail_pick];
-      fail_arg_r <= '0;
-      fail_arg_r[$bits(flash_addr_t)-1:0] <= i_fail_addr[fail_pick];
-      fail_arg_r[KIND_LSB+:$bits(read_kind_e)] <= i_fail_kind[fail_pick];
+      fail_key_r  <= key[fail_pick];
+      fail_addr_r <= i_fail_addr[fail_pick];
+      fail_kind_r <= i_fail_kind[fail_pick];
     end
   end
 
@@ -164,10 +165,11 @@ module psb_resume_result
     o_counters[CNT_STALE] = (i_stale > TALLY_W'(16'hFFFF)) ? 16'hFFFF : i_stale[COUNTER_W-1:0];
   end
 
-  assign o_generation     = generation_r;
-  assign o_pages          = pages_r;
-  assign o_events         = events_r;
-  assign o_retry_fail_arg = fail_arg_r;
+  assign o_generation      = generation_r;
+  assign o_pages           = pages_r;
+  assign o_events          = events_r;
+  assign o_retry_fail_addr = fail_addr_r;
+  assign o_retry_fail_kind = fail_kind_r;
 
 `ifndef SYNTHESIS
   property p_report_alone;
@@ -212,7 +214,7 @@ module psb_resume_result
 
   property p_retry_fail_stable;
     @(posedge i_clk) disable iff (!i_rst_n) fail_valid_r && !fail_take && !i_clear |=> $stable(
-        fail_arg_r
+        {fail_addr_r, fail_kind_r}
     );
   endproperty
   a_retry_fail_stable :

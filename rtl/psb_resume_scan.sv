@@ -96,13 +96,14 @@ module psb_resume_scan
     input  logic                      i_unplaced,
 
     // results
-    output logic [          31:0]       o_status,
-    output logic [     GEN_W-1:0]       o_generation,
-    output logic [ SEQ_CNT_W-1:0]       o_pages,
-    output logic [  COUNTERS-1:0][15:0] o_counters,
-    output logic [    EVENTS-1:0]       o_events,
-    output logic [     GEN_W-1:0]       o_newest_gen,
-    output logic [APB_DATA_W-1:0]       o_retry_fail_arg
+    output logic        [         31:0]       o_status,
+    output logic        [    GEN_W-1:0]       o_generation,
+    output logic        [SEQ_CNT_W-1:0]       o_pages,
+    output logic        [ COUNTERS-1:0][15:0] o_counters,
+    output logic        [   EVENTS-1:0]       o_events,
+    output logic        [    GEN_W-1:0]       o_newest_gen,
+    output flash_addr_t                       o_retry_fail_addr,
+    output read_kind_e                        o_retry_fail_kind
 );
 
   localparam int BLOCK_PAGES = 2 ** PAGE_W;
@@ -629,31 +630,32 @@ module psb_resume_scan
 
   // Results
   psb_resume_result u_result (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (newest_clear),
-      .i_busy          (o_busy),
-      .i_count         (amount),
-      .i_stale         (stale),
-      .i_fail          (fail),
-      .i_fail_position (fail_position),
-      .i_fail_stage    ({stage, stage}),
-      .i_fail_kind     (fail_kind),
-      .i_fail_addr     (fail_addr),
-      .i_show_tried    (show_tried),
-      .i_tried         (seal_tried),
-      .i_report        (done_nxt),
-      .i_stopped       (stopping),
-      .i_outcome       (outcome_r),
-      .i_fell_back     (below_r),
-      .i_generation    (candidate),
-      .i_pages         (SEQ_CNT_W'(pages_n_r) + 1'b1),
-      .o_status        (o_status),
-      .o_generation    (o_generation),
-      .o_pages         (o_pages),
-      .o_counters      (o_counters),
-      .o_events        (o_events),
-      .o_retry_fail_arg(o_retry_fail_arg)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (newest_clear),
+      .i_busy           (o_busy),
+      .i_count          (amount),
+      .i_stale          (stale),
+      .i_fail           (fail),
+      .i_fail_position  (fail_position),
+      .i_fail_stage     ({stage, stage}),
+      .i_fail_kind      (fail_kind),
+      .i_fail_addr      (fail_addr),
+      .i_show_tried     (show_tried),
+      .i_tried          (seal_tried),
+      .i_report         (done_nxt),
+      .i_stopped        (stopping),
+      .i_outcome        (outcome_r),
+      .i_fell_back      (below_r),
+      .i_generation     (candidate),
+      .i_pages          (SEQ_CNT_W'(pages_n_r) + 1'b1),
+      .o_status         (o_status),
+      .o_generation     (o_generation),
+      .o_pages          (o_pages),
+      .o_counters       (o_counters),
+      .o_events         (o_events),
+      .o_retry_fail_addr(o_retry_fail_addr),
+      .o_retry_fail_kind(o_retry_fail_kind)
   );
 
 `ifndef SYNTHESIS
