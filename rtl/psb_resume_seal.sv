@@ -392,9 +392,10 @@ module psb_resume_seal
   assert property (p_kept_shifted)
   else $error("psb_resume_seal kept a copy that passed at level 0");
 
-  // with retry off every copy is read once, at level 0, and none is kept
+  // With retry off every copy is read once, at level 0, and none is kept.
+  // The round and kept copy of the check before stay until the next start.
   property p_retry_off;
-    @(posedge i_clk) disable iff (!i_rst_n) i_retry_count == '0 |->
+    @(posedge i_clk) disable iff (!i_rst_n) i_retry_count == '0 && state_r != S_IDLE |->
         !round_r && !kept_r && (!o_rreq_valid || read_level_r == '0);
   endproperty
   a_retry_off :
