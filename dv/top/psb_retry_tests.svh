@@ -480,7 +480,7 @@ task automatic test_retry_regs();
 
   // the full table
   for (int level = 1; level <= RETRY_LEVELS; level++)
-    u_apb.write(retry_offset_addr(level), 8'(-RETRY_STEP * level));
+    u_apb.write(retry_offset_addr(level), {24'h0, 8'(-RETRY_STEP * level)});
   u_apb.write(REG_RETRY_COUNT, 8);
   u_apb.expect_read(REG_RETRY_COUNT, 8);
   u_apb.expect_error(1, REG_RETRY_COUNT, 9);
@@ -513,7 +513,7 @@ task automatic test_retry_regs();
       u_apb.expect_error(1, retry_offset_addr(1), 8'h01);
       u_apb.expect_error(1, retry_offset_addr(8), 8'h02);
       u_apb.expect_read(REG_RETRY_COUNT, 8);
-      u_apb.expect_read(retry_offset_addr(1), 8'(-RETRY_STEP));
+      u_apb.expect_read(retry_offset_addr(1), {24'h0, 8'(-RETRY_STEP)});
       u_apb.expect_read(REG_STATUS, STATUS_RESUME_BUSY, STATUS_RESUME_BUSY);
     end
   join
@@ -521,7 +521,7 @@ task automatic test_retry_regs();
   retry_expect(expected.result == 1 && expected.counter[RC_RECOVERED] != 0,
                "a valid dump with reads recovered");
   u_apb.expect_read(REG_RETRY_COUNT, 8);
-  u_apb.expect_read(retry_offset_addr(8), 8'(-RETRY_STEP * 8));
+  u_apb.expect_read(retry_offset_addr(8), {24'h0, 8'(-RETRY_STEP * 8)});
 
   // retry off again: one attempt per read, and both retry counters cleared
   // by the RESUME and left at zero
