@@ -784,6 +784,48 @@ module psb_top
   a_decoders_built :
   assert property (@(posedge i_clk) DECODERS <= MAX_DECODERS)
   else $error("psb_top built with more decoders than read requests can name");
+
+  // At the flash ports a die has at most one read in flight, from its
+  // command to its status, and a read never overlaps a program of its die.
+  // The status names its die through the tag that its command carried.
+  for (genvar chan = 0; chan < CHANNELS; chan++) begin : g_sva_die
+    logic                cmd_take;
+    logic                sts_take;
+    logic [2**DIE_W-1:0] read_busy_r;
+    logic [2**DIE_W-1:0] any_busy_r;
+    logic [   DIE_W-1:0] tag_die_r   [2**FTAG_W];
+    logic [   DIE_W-1:0] sts_die;
+    logic [   DIE_W-1:0] cmd_die;
+    logic                cmd_read;
+
+    assign cmd_die  = o_fc_cmd[chan].die;
+    assign cmd_read = o_fc_cmd[chan].op != FOP_PROGRAM;
+    assign cmd_take = o_fc_cmd_valid[chan] && i_fc_cmd_ready[chan];
+    assign sts_take = i_fc_sts_valid[chan] && o_fc_sts_ready[chan];
+    assign sts_die  = tag_die_r[i_fc_sts[chan].tag];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_busy_r <= '0;
+        any_busy_r  <= '0;
+      end else begin
+        if (sts_take) begin
+          read_busy_r[sts_die] <= 1'b0;
+          any_busy_r[sts_die]  <= 1'b0;
+        end
+        if (cmd_take) begin
+          read_busy_r[cmd_die] <= cmd_read;
+          any_busy_r[cmd_die]  <= 1'b1;
+        end
+      end
+      if (cmd_take) tag_die_r[o_fc_cmd[chan].tag] <= cmd_die;
+    end
+
+    a_one_read_per_die :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_take |->
+        !read_busy_r[cmd_die] && (!cmd_read || !any_busy_r[cmd_die]))
+    else $error("psb_top channel %0d command to die %0d beside its read in flight", chan, cmd_die);
+  end
 `endif
 
 endmodule
