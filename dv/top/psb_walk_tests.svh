@@ -957,6 +957,10 @@ task automatic copy_order_run(scan_block_t list[$], model_resume expected, bit [
   longint unsigned higher_done;
   int first;
   label = $sformatf("copy orders, channel 0 read time %0d", ORDER_FAST + shift);
+  if (flash_chan_read_time.exists(ORDER_COPY_CHAN) &&
+      flash_chan_read_time[ORDER_COPY_CHAN] != ORDER_FAST)
+    label = $sformatf("%s, channel %0d read time %0d", label, ORDER_COPY_CHAN,
+                      flash_chan_read_time[ORDER_COPY_CHAN]);
   flash_chan_read_time[0] = ORDER_FAST + shift;
   walk_resume(list, label, expected);
 
@@ -1014,10 +1018,12 @@ endtask
 // each copy first once. They hold the same data on two decoders, so their
 // verdicts come in consecutive cycles. Channel 0's read time is stepped one
 // cycle at a time over the span in which the order of the two copies turns.
-// Each step moves the offset by about two cycles, so the same cycle is not
-// sought.
+// Each step moves the offset by about two cycles, so an offset that the
+// steps jump over is then sought by stepping channel 12's read time from
+// the channel 0 time that came closest with the higher copy first.
 localparam int ADJACENT_FIRST = 600;
 localparam int ADJACENT_LAST = 640;
+localparam int ADJACENT_FINE = 24;
 
 task automatic test_large_copy_adjacent();
   model_resume expected;
@@ -1026,11 +1032,25 @@ task automatic test_large_copy_adjacent();
   bit [26:0] higher;
   int found[int];
   int apart;
+  int closest;
+  int closest_time;
 
   copy_order_setup(list, expected, lower, higher);
+  closest = ORDER_MISSING;
+  closest_time = ADJACENT_FIRST;
   for (int read_time = ADJACENT_FIRST; read_time <= ADJACENT_LAST && found.num() < 2;
        read_time++) begin
     copy_order_run(list, expected, lower, higher, read_time - ORDER_FAST, apart);
+    if (apart == -1 || apart == 1) found[apart] = 1;
+    if (apart > 0 && apart < closest) begin
+      closest = apart;
+      closest_time = read_time;
+    end
+  end
+
+  for (int step = 1; step <= ADJACENT_FINE && found.num() < 2; step++) begin
+    flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST + step;
+    copy_order_run(list, expected, lower, higher, closest_time - ORDER_FAST, apart);
     if (apart == -1 || apart == 1) found[apart] = 1;
   end
   flash_chan_read_time.delete();
@@ -1038,9 +1058,8 @@ task automatic test_large_copy_adjacent();
   for (int offset = -1; offset <= 1; offset += 2)
     if (!found.exists(offset))
       tb_error($sformatf(
-               "no read time from %0d to %0d put the lower copy's last beat %0d cycles after the higher copy's",
-               ADJACENT_FIRST,
-               ADJACENT_LAST,
+               "no read times of channels 0 and %0d put the lower copy's last beat %0d cycles after the higher copy's",
+               ORDER_COPY_CHAN,
                offset
                ));
 endtask
