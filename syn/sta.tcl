@@ -27,11 +27,14 @@ report_checks -path_delay max -to [all_outputs] -format summary -digits 1
 # Worst path through each of the resume page reads, the resume walk, fq's
 # read table, the repeat-dump chains and the tag stream. Small units are
 # flattened into their parent, so the patterns follow the netlist's names and
-# not the RTL hierarchy.
+# not the RTL hierarchy. A single unit (PNR_UNIT) has none of these names, so
+# a pattern that matches no cell is passed over.
 foreach unit {u_top/u_resume/u_fetch/* u_top/u_resume/u_scan/u_walk/* u_top/u_fq/u_read/* \
     u_top/u_ckpt.u_chain/* u_top/u_seq/u_chain.* u_top/u_rdma/tag_* u_top/u_rdma/u_tag_fifo.*} {
+  set cells [get_cells -quiet -hierarchical $unit]
+  if {[llength $cells] == 0} continue
   puts "through $unit"
-  report_checks -path_delay max -through [get_cells -hierarchical $unit] -format summary -digits 1
+  report_checks -path_delay max -through $cells -format summary -digits 1
 }
 
 # detail for fixing
