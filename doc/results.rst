@@ -467,6 +467,138 @@ After the seal              208            101
 After a seal that failed    11             3
 =========================== ============== ============
 
+Read retry
+----------
+
+The flash channel model can give each page a drift. The page's trailer
+codeword then decodes only at the offsets within a window around a centre,
+and its chunks within the same window around a centre that may be shifted
+from the trailer's. Each codeword of a read gets raw bit errors that depend
+only on the address, the codeword, the commanded offset and a seed: at most
+6 inside the window, and outside it at least 40, with 4 more for every unit
+of offset further out. One offset therefore always returns the same data,
+and the reference model, which reads the pages through the same function
+and decodes them with its own decoder, knows every window. A page without a
+drift reads as before at every offset.
+
+An erased page with a drift is a program-disturbed one, whose errors are
+zero bits. Centred on the default level, it has at most 6 zero bits there
+and reads as erased, and well away from it it has more than 16 in its
+trailer. Torn pages, and failed programs that leave the page erased, with a
+damaged payload or as noise, read the same at every offset. A failed program
+of the shifted kind leaves the whole page, with its window moved to a level
+of the table.
+
+The tests use retry tables that step by 8 units from -8 downwards and
+windows of 12 units either side of the centre, which cover the neighbouring
+levels, so a block whose pages spread by one level pays for a retry on its
+first page only. Directed cases use windows of 2 units, which cover one
+level.
+
+``measure-resume-drift`` resumes the full-size dump at 8,000 cycles with a
+retry count of 8 and every fourth scan list entry drifted to the last level
+or the one before it, page by page. It must match the model, stay within the
+pass bounds and take at most 6,400,000 cycles. ``power-cut-drift`` runs 300
+power cuts (``POWER_CUT_DRIFT_TRIALS``) with a retry count of 4 and two
+blocks in three drifted, of which 298 must agree with the model. Both run
+outside ``make test``, and ``power-cut`` keeps retry off.
+
+The retry tests of ``make test`` gave the following, each on its own seed
+(101 to 112). Reads retried and recovered are the model's counts. The
+design's ``RESUME_RETRIED`` and ``RESUME_RECOVERED`` matched them in every
+RESUME with retry on, and the result, the manifest, its level words and
+``RETRY_FAIL`` matched in every RESUME.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 14 22
+
+   * - Case
+     - Result
+     - Retried, recovered
+     - Make target
+   * - Entry of review row 75, and level words kept after the table is
+       rewritten
+     - valid, 36 entries read back at their levels, 8 shifted
+     - 10, 10
+     - ``top-retry_levels``
+   * - Drifted blocks, a block at the last level only, a trailer lost at
+       every level
+     - valid, page from its copy, ``RETRY_FAIL`` on the trailer
+     - 6, 4
+     - ``top-retry_trailer``
+   * - Seal copy recovered in round 2, then lost
+     - used at level 3, then a fall-back to the seal at level 1
+     - 3, 3 and 5, 4
+     - ``top-retry_seal``
+   * - Page exhausting the table, with and without a duplicate
+     - valid from the duplicate, then a fall-back
+     - 3, 2 and 6, 4
+     - ``top-retry_exhaust``
+   * - Retry off
+     - fall-back, one attempt per read
+     - 0, 0
+     - ``top-retry_off``
+   * - Fault in the middle of a retry
+     - no read commanded after the fault, stop ended 535 cycles after it
+     - 8, 8 in the next RESUME
+     - ``top-retry_stop``
+   * - Table and count written during RESUME, then retry off
+     - every write refused, the scan kept its table
+     - 3, 3 and 0, 0
+     - ``top-retry_regs``
+   * - Drifted blocks ending at a program-disturbed erased page
+     - valid, each entry ended at its erased page
+     - 3, 3
+     - ``top-retry_disturbed_erased``
+   * - Shifted failed programs of a data page and the seal
+     - both retargets in the manifest at the default level
+     - 2, 2
+     - ``top-retry_failed_program``
+   * - One drifted dump at read times of 40 and 3,000 cycles
+     - 103 result words equal in the two runs
+     - 11, 10
+     - ``top-retry_read_times``
+   * - Heavy drift on 64 dies with three noise pages each
+     - valid, ``RESUME_DONE`` logged once, nothing dropped
+     - 450, 66
+     - ``top-retry_heavy``
+   * - A torn page on each of 64 dies
+     - fall-back, one ``RETRY_FAIL`` on the first entry's torn trailer
+     - 128, 0
+     - ``top-retry_torn_pages``
+
+``measure-resume-drift`` drifted 17 of the 66 scan list entries and matched
+the model. The undrifted figures are those of ``measure-resume-slc`` above,
+measured on the RTL before read retry.
+
+========================= ================================ ==================================
+Figure                    Undrifted, 8,000 cycles          Quarter drifted, 8,000 cycles
+========================= ================================ ==================================
+Pass 1                    291,562 cycles                   407,489 cycles, 0.811 of its
+                                                           bound of 502,455
+Seal check                14,577 cycles                    14,874 cycles
+Pass 2                    4,747,866 cycles                 4,798,498 cycles, 0.789 of its
+                                                           bound of 6,079,139
+RESUME to ``RESUME_DONE`` 5,054,084 cycles (15.8 ms)       5,220,940 cycles (16.3 ms)
+Read commands             6,699                            6,873
+Reads retried, recovered  no retry                         21, 21
+========================= ================================ ==================================
+
+The drift adds 174 read commands and 166,856 cycles, most of them in pass
+1, where each drifted entry pays for its retries on its first pages. At the
+ports 53 reads were commanded more than once. Besides the 21 counted, these
+are the erased pages that end 16 of the drifted entries, read once in each
+pass. Each fails at its entry's shifted level and is then erased at the
+default level, so it counts in neither counter. 557 of the 2,191 level words
+are above the default level. The run took 817 s with the testbench built
+without coverage and other simulations beside it.
+
+``power-cut-drift`` agreed with the model at 300 of 300 trials, in 247 s on
+three simulator runs (trials 0 to 99, 100 to 199 and 200 to 299 on seeds 140,
+141 and 142). ``power-cut`` with retry off was not run on the RTL with read
+retry, so its 2,000 of 2,000 above is the figure of the walk across all dies.
+
 Health test and event log
 -------------------------
 
