@@ -596,8 +596,8 @@ without coverage and other simulations beside it.
 
 ``power-cut-drift`` agreed with the model at 300 of 300 trials, in 247 s on
 three simulator runs (trials 0 to 99, 100 to 199 and 200 to 299 on seeds 140,
-141 and 142). ``power-cut`` with retry off was not run on the RTL with read
-retry, so its 2,000 of 2,000 above is the figure of the walk across all dies.
+141 and 142). ``power-cut``, with retry off, agreed at 2,000 of 2,000 on the
+RTL with read retry as well, in 945 s on its default three runs.
 
 Health test and event log
 -------------------------
