@@ -278,8 +278,11 @@ Make target                     Measured
                                 apart. The manifest held the lower copy every
                                 time
 ``top-large_copy_adjacent``     the same two copies with their last beats one
-                                cycle apart, each copy first once, at channel
-                                0 read times of 619 and 620 cycles
+                                cycle apart, each copy first once. The lower
+                                copy came 1 cycle first with channel 0 at 619
+                                cycles and channel 12 at 600, and 1 cycle
+                                second with channel 0 at 617 and channel 12
+                                at 597, in 25 RESUMEs
 ``top-large_slots_throttled``   with the decoders' input throttled, all 64
                                 dies with a wanted page had a full read open
                                 at once, and with statuses held 2,000 cycles

@@ -1016,14 +1016,20 @@ endtask
 
 // The copies of large_copy_orders with their last beats one cycle apart,
 // each copy first once. They hold the same data on two decoders, so their
-// verdicts come in consecutive cycles. Channel 0's read time is stepped one
-// cycle at a time over the span in which the order of the two copies turns.
-// Each step moves the offset by about two cycles, so an offset that the
-// steps jump over is then sought by stepping channel 12's read time from
-// the channel 0 time that came closest with the higher copy first.
+// verdicts come in consecutive cycles. Channel 0's read time is stepped up
+// until the higher copy comes first. Each step moves the offset by about two
+// cycles and can jump over the one we want, and another read can land
+// between the copies right at the turn. So channel 12's read time is then
+// lowered a few cycles at a time, and at each we step channel 0 across the
+// turn again, starting where we expect it. Offsets of ADJACENT_NEAR cycles or
+// more come from such a read in between and do not mark the turn.
 localparam int ADJACENT_FIRST = 600;
 localparam int ADJACENT_LAST = 640;
-localparam int ADJACENT_FINE = 24;
+localparam int ADJACENT_ROWS = 14;
+localparam int ADJACENT_ROW_STEP = 3;
+localparam int ADJACENT_ROW_RUNS = 8;
+localparam int ADJACENT_RUNS = 64;
+localparam int ADJACENT_NEAR = 50;
 
 task automatic test_large_copy_adjacent();
   model_resume expected;
@@ -1032,29 +1038,67 @@ task automatic test_large_copy_adjacent();
   bit [26:0] higher;
   int found[int];
   int apart;
-  int closest;
-  int closest_time;
+  int runs;
+  int turn;
+  bit turned;
 
   copy_order_setup(list, expected, lower, higher);
-  closest = ORDER_MISSING;
-  closest_time = ADJACENT_FIRST;
-  for (int read_time = ADJACENT_FIRST; read_time <= ADJACENT_LAST && found.num() < 2;
+  runs = 0;
+  turn = ADJACENT_LAST;
+  turned = 0;
+
+  // channel 0 up to the turn
+  for (int read_time = ADJACENT_FIRST; read_time <= ADJACENT_LAST && !turned && found.num() < 2;
        read_time++) begin
     copy_order_run(list, expected, lower, higher, read_time - ORDER_FAST, apart);
+    runs++;
     if (apart == -1 || apart == 1) found[apart] = 1;
-    if (apart > 0 && apart < closest) begin
-      closest = apart;
-      closest_time = read_time;
+    if (apart > 0 && apart < ADJACENT_NEAR) begin
+      turn = read_time;
+      turned = 1;
     end
   end
+  if (!turned)
+    tb_error($sformatf("channel 0 read times %0d to %0d never put the higher copy first",
+                       ADJACENT_FIRST, ADJACENT_LAST));
 
-  for (int step = 1; step <= ADJACENT_FINE && found.num() < 2; step++) begin
-    flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST + step;
-    copy_order_run(list, expected, lower, higher, closest_time - ORDER_FAST, apart);
-    if (apart == -1 || apart == 1) found[apart] = 1;
+  // channel 12 lowered, channel 0 across the turn again
+  for (int row = 1; row <= ADJACENT_ROWS && turned && found.num() < 2 && runs < ADJACENT_RUNS;
+       row++) begin
+    int read_time;
+    int direction;
+    int smallest;
+    int row_turn;
+    bit below;
+    bit above;
+
+    flash_chan_read_time[ORDER_COPY_CHAN] = ORDER_FAST - row * ADJACENT_ROW_STEP;
+    read_time = turn - 2;
+    direction = 0;
+    smallest = ADJACENT_NEAR;
+    row_turn = turn;
+    below = 0;
+    above = 0;
+    for (int step = 0; step < ADJACENT_ROW_RUNS && !(below && above) && found.num() < 2 &&
+         runs < ADJACENT_RUNS; step++) begin
+      copy_order_run(list, expected, lower, higher, read_time - ORDER_FAST, apart);
+      runs++;
+      if (apart == -1 || apart == 1) found[apart] = 1;
+      if (apart < 0 && apart > -ADJACENT_NEAR) below = 1;
+      if (apart > 0 && apart < ADJACENT_NEAR) begin
+        above = 1;
+        if (apart < smallest) begin
+          smallest = apart;
+          row_turn = read_time;
+        end
+      end
+      if (direction == 0) direction = above ? -1 : 1;
+      read_time += direction;
+    end
+    turn = row_turn;
   end
   flash_chan_read_time.delete();
-  $display("copy adjacent: %0d of the offsets -1 and 1 reached", found.num());
+  $display("copy adjacent: %0d of the offsets -1 and 1 reached in %0d runs", found.num(), runs);
   for (int offset = -1; offset <= 1; offset += 2)
     if (!found.exists(offset))
       tb_error($sformatf(
