@@ -988,8 +988,9 @@ Read retry
 ----------
 
 Rows 75 to 79 come from the plan of read retry and rows 80 to 85 from a
-review of its specification. Their tests are those that the feature adds,
-and a row's status says ``planned`` until its test runs in ``make test``.
+review of its specification. Their tests are those that the feature adds.
+``measure-resume-drift`` and ``power-cut`` run outside ``make test``, and
+their rows give the runs in ``doc/results.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -1014,7 +1015,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        at the level of its own trailer.
      - top ``retry_levels`` (that entry), and ``retry_read_times`` (one
        drifted dump at two read times, equal results and counters)
-     - planned
+     - passes
    * - 76
      - A drifted block remembers offset 3, and its first erased page read at
        offset 3 shows more than 16 zeros, so it goes through the table and
@@ -1026,7 +1027,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        ends the entry with no further attempt and no event.
      - top ``retry_disturbed_erased`` (a drifted block whose first erased
        page is program-disturbed)
-     - planned
+     - passes
    * - 77
      - A failed program in block B1 decodes at offset 2 with the seal's CRC
        and precedes its good retarget in B2, so the manifest gives B1, which
@@ -1039,7 +1040,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        manifest entry carries its level.
      - top ``retry_failed_program`` (a data page and the seal, each beside
        its retarget)
-     - planned
+     - passes
    * - 78
      - A flash model with a running random stream decodes a page at the
        edge of its window in pass 1 and not in pass 2, so one flash gives
@@ -1049,7 +1050,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
      - The testbench's bit errors are a pure function of address, codeword,
        offset and seed, and the reference model computes every window.
      - top ``retry_read_times``
-     - planned
+     - passes
    * - 79
      - With retry off, a torn trailer in a power-cut trial logs a new event.
        At a retry count of 8 about 64 exhausted reads fill the 64-entry log
@@ -1059,7 +1060,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        new event is logged. The event is limited as in row 82.
      - ``power-cut`` (retry off, 2,000 trials), top ``retry_heavy`` (the
        log still holds ``RESUME_DONE``)
-     - planned
+     - passes
    * - 80
      - The pages of a drifted block decode only at levels 8 and 7 in turn.
        Each page starts at its neighbour's level, fails, and goes through
@@ -1075,7 +1076,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        whose neighbouring pages have disjoint one-level windows would miss
        the target and is listed in the known issues.
      - ``measure-resume-drift``
-     - planned
+     - passes
    * - 81
      - Copy X of page s (entry 2, page 5) is a failed program that decodes
        only at level 1. Its good retarget Y (entry 3, page 7) decodes at
@@ -1087,7 +1088,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
        a full read of every page of a drifted block. The case is listed in
        the known issues.
      - none
-     - open
+     - known issue
    * - 82
      - A cut in the middle of a dump leaves a torn page on each of 64 dies.
        With a retry count of 8 each torn trailer fails every attempt, and one
@@ -1097,7 +1098,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
      - ``RETRY_FAIL`` pulses at most once per RESUME, with ``RESUME_DONE``,
        for the failed read of lowest scan position.
      - top ``retry_torn_pages`` (a torn page on every die, retry on)
-     - planned
+     - passes
    * - 83
      - A page that decodes only after a retry and then fails its payload CRC
        is counted as recovered, so the difference of the two counters is
@@ -1106,7 +1107,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
      - The counter is defined as reads that decoded only after a retry, and
        the difference as retried reads that decoded at no attempt.
      - the counters of every retry test against the model
-     - planned
+     - passes
    * - 84
      - The manifest gives a level index, and firmware that rewrites the
        table after RESUME can no longer read the copy back.
@@ -1114,7 +1115,7 @@ and a row's status says ``planned`` until its test runs in ``make test``.
      - The level word also holds the offset of that level as the table
        stood for the RESUME.
      - top ``retry_levels`` (level words read back)
-     - planned
+     - passes
    * - 85
      - Several points were open: a bound for the seal check, and whether a
        programmed page that reads as erased at the default may end its
