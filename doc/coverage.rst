@@ -92,30 +92,31 @@ Result
 
 The figures come from the ``make coverage`` stage of a clean-clone
 ``.ci/run`` on the RTL of the resume walk across all dies, with an empty HOME
-and eight jobs:
+and two jobs on two cores:
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
 Lines        at least 90%   99.3%    4,148 of 4,176
 Branches     at least 90%   98.6%    1,402 of 1,422
-Cover props  listed only    18 of 23 see below
+Cover props  listed only    19 of 23 see below
 ============ ============== ======== ===========
 
-``make coverage`` merged 86 simulator runs of 84 test targets in 4 s, and
+``make coverage`` merged 87 simulator runs of 85 test targets in 5 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
-Five cover properties of the resume were never hit. Two passing copies of one
-page never gave their verdicts together or in consecutive cycles
-(``c_page_verdicts_same_seq`` in ``psb_resume`` and
-``c_same_seq_back_to_back`` in ``psb_resume_fetch``), a trailer verdict and a
+Four cover properties of the resume were never hit. Two passing copies of one
+page never gave their verdicts in the same cycle (``c_page_verdicts_same_seq``
+in ``psb_resume``), a trailer verdict and a
 page verdict were never taken in the same cycle
 (``c_scan_and_fetch_verdicts``), no stop met a wanted page whose full read
 was not yet commanded (``c_dropped_want``), and no seal copy arrived below a
 kept copy of the same page (``c_same_page_lower`` in ``psb_resume_newest``).
 The last one cannot happen at the top level, because a die reads its entries
 in list order, so the second copy of a page always sits higher. The README
-lists the others among the known issues.
+lists the others among the known issues. The verdicts of two copies in
+consecutive cycles (``c_same_seq_back_to_back`` in ``psb_resume_fetch``) were
+hit twice, by ``top-large_copy_adjacent``.
 
 The uncovered code that is left shows where the top-level tests are thin:
 

@@ -199,10 +199,13 @@ Results
 -------
 
 The figures come from the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the RTL of the resume walk across all dies, with eight jobs on
-eight cores beside a layout. It took 862 s, the two top-level copies
-included. All 34 rows that run were killed, m03 is equivalent and m28 and
-m33 are waived.
+``.ci/run`` on the RTL of the resume walk across all dies, with two jobs on
+two cores, beside the tests of ``make test``. It took 1,331 s, of which
+1,061 s went to building the two top-level copies (the tests' own code
+unoptimized, ``TOP_TEST_OPT=0``) and running each row's test once with no
+row selected. All 34 rows that run were killed, m03 is equivalent and m28
+and m33 are waived. The same rows gave the same results in the earlier
+eight-job run beside a layout (862 s).
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,

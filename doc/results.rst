@@ -493,31 +493,43 @@ CI time
 -------
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
-minutes on two cores and 30 minutes on eight. The one run on the RTL of the
-walk across all dies used eight jobs while a layout of ``psb_resume`` filled
-the machine's memory and ran in swap, so its times are not figures against
-the target. No run on two cores was made on this RTL. The release RTL's runs
-are given beside it. The release's eight-core run had the machine to itself
-apart from one simulation, and its two-core run (``taskset -c 0,1``, two
-jobs) shared the machine with a layout run on the remaining six cores.
+minutes on two cores and 30 minutes on eight. The mutation run goes beside
+``make test``, so the two share one stage. The two-core run on the RTL of the
+walk across all dies (``taskset -c 0,1``, ``CI_JOBS=2``) shared the machine
+with two layout runs and other builds on the remaining six cores. The
+earlier eight-core run on this RTL, with the stages one after the other,
+ran beside a layout in swap, so it is no figure against the target either.
+No eight-core run of the current ``.ci/run`` was made. The release RTL's
+runs are given beside them.
 
-=============== ================= ================== ==================
-Stage           Release, two      Release, eight     Walk, eight cores
-                cores             cores              beside a layout
-=============== ================= ================== ==================
-lint and elab   39 s              25 s               28 s
-test            2,347 s           1,060 s            1,543 s
-coverage        2 s               3 s                4 s
-formal          118 s             71 s               87 s
-mutants         898 s             272 s              862 s
-total           56 min 45 s       23 min 53 s        42 min 6 s
-=============== ================= ================== ==================
+=============== ============ ============= ============ ============
+Stage           Walk, two    Walk, eight   Release,     Release,
+                cores        cores, in     two cores    eight cores
+                             turn
+=============== ============ ============= ============ ============
+lint and elab   46 s         28 s          39 s         25 s
+test            3,979 s      1,543 s       2,347 s      1,060 s
+mutants         1,331 s,     862 s         898 s        272 s
+                beside test
+coverage        5 s          4 s           2 s          3 s
+formal          146 s        87 s          118 s        71 s
+total           69 min 38 s  42 min 6 s    56 min 45 s  23 min 53 s
+=============== ============ ============= ============ ============
 
-The totals include the tool checks and the galois install. The run on the
-walk used 11,086 CPU seconds in its stages, against 5,897 for the release's
-eight-core run, and gave the figures of ``doc/coverage.rst`` and
-``doc/mutants.rst``. It predates ``top-large_copy_adjacent``, which adds
-about 130 s of simulation.
+The totals include the tool checks and the galois install. The two-core run
+used 8,319 CPU seconds in its stages and the eight-core run 11,086. Three
+changes account for the difference: the mutant copies compile the tests'
+own code without optimization (``TOP_TEST_OPT=0``), the mutation run fills
+the cores that the longest tests leave idle,
+and the large testbench is built first so that ``top-full_chain``, the
+longest test, starts sooner. In the large build the tests' own code is 76
+of the 101 MB of C++ that Verilator writes, and those files compiled in 263
+CPU seconds without optimization, where the whole build at ``-Os`` took
+1,430 (both beside a layout). Compiled that way, ``top-large_resume`` ran
+60% longer and ``top-large_walk_bound`` 20% longer, which is why only the
+mutant copies use it. In the two-core run the mutation run's baseline builds
+and runs took 1,061 s. The two-core run gave the figures of
+``doc/coverage.rst`` and ``doc/mutants.rst``.
 
 Other results
 -------------

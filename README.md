@@ -107,14 +107,18 @@ make pnr UNIT=psb_fq_die  # ASAP7 layout of one block (outside CI)
 ```
 
 CI (`.ci/run`) installs what it is missing of make, Python and gcc with
-`apt-get`, checks for the other tools, installs galois, and runs `lint`,
-`elab`, `test`, `coverage`, `formal` and `mutants` in that order, as five
-stages (`lint` and `elab` share one). It takes its job count from `nproc`
-(`CI_JOBS` overrides it) and builds the two top-level testbenches one at a
-time below 10 GB of memory (`CI_TOP_BUILDS` overrides it). It prints the wall
-and CPU time of each stage and stops at the first stage that fails. `make
+`apt-get`, checks for the other tools, installs galois, and runs `lint` and
+`elab`, then `test` and `mutants` side by side, then `coverage` and `formal`,
+as four stages. `mutants` starts once the BCH vectors and the two top-level
+testbenches of `make test` are built, at a lower priority, so that it uses
+the cores that the longest tests leave idle. CI takes its job count from
+`nproc` (`CI_JOBS` overrides it) and builds the top-level testbenches one at
+a time, large first (`CI_TOP_BUILDS` overrides it). It prints the wall and
+CPU time of each stage and stops at the first stage that fails. `make
 coverage` only merges the data that the top-level tests of `make test` leave,
-so it must follow `make test` (`doc/coverage.rst`).
+so it must follow `make test` (`doc/coverage.rst`). The mutant copies compile
+the tests' own code without optimization (`TOP_TEST_OPT=0`), which halves
+their compile, because the rows' tests are short.
 
 `make pnr` without `UNIT` lays out every block in the order of
 `syn/blocks.mk`, which takes many hours and up to 18 GB of memory a block. A
@@ -158,14 +162,14 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.6%, 18 of 23 cover properties hit | `make coverage` |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.6%, 19 of 23 cover properties hit | `make coverage` |
 | [Mutation check, 37 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 34 killed, m03 proved equivalent, 2 waived. Rows m35 to m44 were drawn over the resume walk and the read table | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 455,945 cells, 121 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the release netlist, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 42 min 6 s on eight cores beside a layout that filled the machine's memory, so not a figure against the target (see the known issues). The release RTL took 56 min 45 s on two cores and 23 min 53 s on eight | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 69 min 38 s on two cores, beside two layout runs on the other six. Not measured on eight cores with the current `.ci/run` (see the known issues). The release RTL took 56 min 45 s on two cores and 23 min 53 s on eight | `.ci/run` |
 
 ## Layout
 
@@ -210,8 +214,8 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layouts of `psb_fq_small` and `psb_fq` on the walk across all dies | not run on this RTL, so their rows are the release RTL's. `psb_resume` is laid out on this RTL and passes, but only with swap added to the machine, since its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads (`doc/layout.rst`) |
-| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), a stop with a wanted page not yet commanded (`c_dropped_want`), and a second verdict of one page right behind the first (`c_same_seq_back_to_back`), which `top-large_copy_adjacent` aims at with last beats one cycle apart but which the coverage run predates. `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
-| CI time on this RTL | the only clean-clone `.ci/run` on this RTL shared the machine with a layout in swap and took 42 min 6 s on eight cores (test stage 1,543 s against 1,060 s on the release RTL). No run on a quiet machine or on two cores was made, so the targets of 30 and 90 minutes are unmeasured here |
+| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), and a stop with a wanted page not yet commanded (`c_dropped_want`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
+| CI time on eight cores | the current `.ci/run`, with the mutation run beside the tests, was timed only on two cores (69 min 38 s). The one eight-core run on this RTL ran its stages in turn beside a layout in swap and took 42 min 6 s, so the target of 30 minutes on eight cores is unmeasured |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
