@@ -115,7 +115,10 @@ units out of Verilator's inlining, and ``GATE_JOBS`` (default 3) sets the
 C++ compile jobs.
 
 The target is that ``large_dump`` passes against the reference model. On
-the netlist of the release RTL it passes: 375 entries were
+the netlist of ``make synth`` on the RTL of the walk across all dies it
+passes with the same figures as on the release netlist below. The build
+took 2,309 s on two cores beside two layout runs and other builds, and the
+run 61 s. On the netlist of the release RTL it passes: 375 entries were
 sealed 152,181 cycles after the line dropped, as the RTL does in
 ``top-large_dump``, and the dump of 107 pages (94 data, 2 journal, 2 bitmap,
 8 tag) and the entry status are as the model predicts. The build took

@@ -9,10 +9,10 @@ manifest.
 
 This is release 1.0 with the resume walk across all dies added after it.
 Every make test target named below passes on this RTL. The figures of the
-resume, power-cut, coverage, mutation, formal, synthesis and all-X rows were
-printed on this RTL, and the others on the release RTL, whose dump path this
-change leaves as it was. The layout row of `psb_resume` comes from this RTL, and
-the other layout rows and the netlist run of `large_dump` are those of the
+resume, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
+rows were printed on this RTL, and the others on the release RTL, whose dump
+path this change leaves as it was. The layout rows of `psb_resume` and
+`psb_fq_small` come from this RTL, and the other layout rows are those of the
 release RTL (see the known issues).
 
 ```
@@ -167,7 +167,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 455,945 cells, 121 of them macros | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
-| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the release netlist, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
+| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of this RTL, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
 | [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 69 min 38 s on two cores, beside two layout runs on the other six. Not measured on eight cores with the current `.ci/run` (see the known issues). The release RTL took 56 min 45 s on two cores and 23 min 53 s on eight | `.ci/run` |
 
