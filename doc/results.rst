@@ -494,42 +494,41 @@ CI time
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
 minutes on two cores and 30 minutes on eight. The mutation run goes beside
-``make test``, so the two share one stage. The two-core run on the RTL of the
-walk across all dies (``taskset -c 0,1``, ``CI_JOBS=2``) shared the machine
-with two layout runs and other builds on the remaining six cores. The
-earlier eight-core run on this RTL, with the stages one after the other,
-ran beside a layout in swap, so it is no figure against the target either.
-No eight-core run of the current ``.ci/run`` was made. The release RTL's
-runs are given beside them.
+``make test``, so the two share one stage. The eight-core run of the
+current ``.ci/run`` had the machine to itself. The two-core run
+(``taskset -c 0,1``, ``CI_JOBS=2``) shared the machine with two layout runs
+and other builds on the remaining six cores. The release RTL's runs are given
+beside them.
 
-=============== ============ ============= ============ ============
-Stage           Walk, two    Walk, eight   Release,     Release,
-                cores        cores, in     two cores    eight cores
-                             turn
-=============== ============ ============= ============ ============
-lint and elab   46 s         28 s          39 s         25 s
-test            3,979 s      1,543 s       2,347 s      1,060 s
-mutants         1,331 s,     862 s         898 s        272 s
-                beside test
-coverage        5 s          4 s           2 s          3 s
-formal          146 s        87 s          118 s        71 s
-total           69 min 38 s  42 min 6 s    56 min 45 s  23 min 53 s
-=============== ============ ============= ============ ============
+=============== ============ ============ ============ ============
+Stage           Walk, eight  Walk, two    Release,     Release,
+                cores        cores        two cores    eight cores
+=============== ============ ============ ============ ============
+lint and elab   31 s         46 s         39 s         25 s
+test            1,052 s      3,979 s      2,347 s      1,060 s
+mutants         387 s,       1,331 s,     898 s        272 s
+                beside test  beside test
+coverage        3 s          5 s          2 s          3 s
+formal          85 s         146 s        118 s        71 s
+total           19 min 36 s  69 min 38 s  56 min 45 s  23 min 53 s
+=============== ============ ============ ============ ============
 
-The totals include the tool checks and the galois install. The two-core run
-used 8,319 CPU seconds in its stages and the eight-core run 11,086. Three
-changes account for the difference: the mutant copies compile the tests'
-own code without optimization (``TOP_TEST_OPT=0``), the mutation run fills
-the cores that the longest tests leave idle,
-and the large testbench is built first so that ``top-full_chain``, the
+The totals include the tool checks and the galois install. The eight-core
+run used 7,390 CPU seconds in its stages and the two-core run 8,319. An
+earlier eight-core run on this RTL, with the stages one after the other and
+the release's builds, took 42 min 6 s and 11,086 CPU seconds beside a layout
+in swap. Three changes account for the difference: the mutant copies
+compile the tests' own code without optimization (``TOP_TEST_OPT=0``), the
+mutation run fills the cores that the longest tests leave idle, and the
+large testbench is built first so that ``top-full_chain``, the
 longest test, starts sooner. In the large build the tests' own code is 76
 of the 101 MB of C++ that Verilator writes, and those files compiled in 263
 CPU seconds without optimization, where the whole build at ``-Os`` took
 1,430 (both beside a layout). Compiled that way, ``top-large_resume`` ran
 60% longer and ``top-large_walk_bound`` 20% longer, which is why only the
 mutant copies use it. In the two-core run the mutation run's baseline builds
-and runs took 1,061 s. The two-core run gave the figures of
-``doc/coverage.rst`` and ``doc/mutants.rst``.
+and runs took 1,061 s. Both runs gave the figures of ``doc/coverage.rst``
+and ``doc/mutants.rst``.
 
 Other results
 -------------

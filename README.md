@@ -169,7 +169,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +358.2 ps | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of this RTL, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 69 min 38 s on two cores, beside two layout runs on the other six. Not measured on eight cores with the current `.ci/run` (see the known issues). The release RTL took 56 min 45 s on two cores and 23 min 53 s on eight | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 19 min 36 s on eight cores with the machine to itself, and 69 min 38 s on two cores beside two layout runs on the other six. The release RTL took 23 min 53 s on eight cores and 56 min 45 s on two | `.ci/run` |
 
 ## Layout
 
@@ -215,7 +215,6 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layouts of `psb_fq_small` and `psb_fq` on the walk across all dies | not run on this RTL, so their rows are the release RTL's. `psb_resume` is laid out on this RTL and passes, but only with swap added to the machine, since its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads (`doc/layout.rst`) |
 | Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), and a stop with a wanted page not yet commanded (`c_dropped_want`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
-| CI time on eight cores | the current `.ci/run`, with the mutation run beside the tests, was timed only on two cores (69 min 38 s). The one eight-core run on this RTL ran its stages in turn beside a layout in swap and took 42 min 6 s, so the target of 30 minutes on eight cores is unmeasured |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
