@@ -943,6 +943,39 @@ met the hold margin with 5,968 buffers, but detailed placement could not
 place 6 of them (DPL-0036), so this run too stopped in clock tree synthesis.
 ``syn/blocks.mk`` keeps the seventh run's die.
 
+The walk across all dies gives ``psb_fq_read`` a place per die, and
+synthesis of ``psb_fq`` grows to 53,045 cells. The ninth run, on that RTL
+with the settings of the seventh, got through clock tree synthesis with
+every one of its 9,651 hold buffers placed. The tree came out at 302.5 to
+489.4 ps at BC and 455.9 to 689.7 ps at WC, a spread of 187 ps. Two faults
+remained. The read table answers ``o_rreq_ready`` from the place of the
+request's die, a 64-way select on ``i_rreq``, so the path runs from an input
+straight to an output. After repair it missed WC setup by 269.8 ps and hold
+by 28.2 ps, and repair cannot add delay to such a path without losing
+setup. Global routing did not converge either. At placement 6.1% of the
+routing tiles were over capacity. In its extra iterations 4,092 to 5,481
+tiles overflowed up to the 20th and 9,117 after the 25th (10,775 tracks in
+all), nearly all of them within 100 µm of the die table in the top right
+corner, whose pins lie on every side. The run was stopped there, in the 27th
+of 30 iterations, after 82 minutes.
+
+The tenth run stood the die table 24 µm in from the top and right edges of
+the core, so that its pins on those sides had room to route. That change to
+``syn/fq_macros.tcl`` is not kept. At placement 4.6% of the routing tiles
+were over capacity, against 6.1%, but the tree came out deeper, at 324.3 to
+559.0 ps at BC and 502.5 to 769.9 ps at WC. ``o_rreq_ready`` missed WC
+setup by 385.1 ps after repair, and hold repair stopped with 6,055
+endpoints found short and ``u_pool.win_wdata_r[10]`` still 290.3 ps short
+(RSZ-0064). The run was stopped in global routing. Both runs on this RTL
+therefore fail on the path from ``i_rreq`` to ``o_rreq_ready``, which takes
+270 to 385 ps more than the port budgets leave it, and the large build's
+``psb_fq`` stays unrouted. Registering the ready, or taking the request into
+a register before its place is looked up, would take the path off the
+ports, but that changes the read table's handshake and was not made. Whole
+and flat at the small build's parameters, with 32 places instead of 64, the
+same path misses only against the figures of global routing (see
+`psb_fq_small`_).
+
 The large build's ``psb_fq`` is not routed (see the README's known issues),
 and the flash queue is laid out whole and flat at the small build's parameters
 (``psb_fq_small``: 8 channels, 4 dies, 1 lane, 1 decoder, 768 pages, 2,048
@@ -1010,6 +1043,35 @@ hold on the same kind of path, from ``u_place.job_r[275]`` to the write data
 of an in-flight table register file. Against the figures of global routing,
 BC hold misses by 23.6 ps at an output, which does not decide. The run took
 59 minutes in all at a peak of 17.1 GB.
+
+On the RTL of the walk across all dies the block grows to 46,583 cells, and
+the fifth run, with the settings of the fourth, failed. Its routed tree came
+out at 146.2 to 288.8 ps at BC, and at that tree BC hold misses by 48.9 ps
+from ``u_place.table_waddr[2]`` to the write address of an in-flight table
+register file, whose clock pin got the edge at 288.9 ps against 189.8 ps for
+the flop's. Repair after global routing had met the 40 ps margin at the
+tree of that step (191.7 to 259.1 ps at BC), with 727 buffers on 1,070
+endpoints, so the routed tree lost the margin at the late end, where the
+macro clock pins sat. Every other check at its own tree passed (WC setup
++55.0 ps, WC hold +82.6 ps, BC setup +274.6 ps). The run took 88 minutes at
+a peak of 17.6 GB.
+
+The later runs cluster the macro clock pins for clock tree synthesis, as in
+``psb_fq`` (``PNR_CTS_ARGS_psb_fq_small``). Asked for clusters of one, the
+tool crashed in clock tree synthesis (signal 11 while writing the clock
+nets), so that run gave no result. With pairs within 20 µm, the seventh run
+gives the figures of the table: the block passes. Its tree on placement
+parasitics came out at 238.4 to 395.8 ps at BC and 342.1 to 530.2 ps at WC,
+and at global routing at 187.8 to 273.4 ps and 282.9 to 405.3 ps, where
+repair found 173 endpoints short of the 40 ps margin and took 139 buffers.
+The detailed router went from 14,786 violations after its first pass to
+none in 105 minutes on three threads. At its own routed tree (144.9 to
+256.2 ps at BC, 232.5 to 361.3 ps at WC) every slack is positive, the worst
+being +6.0 ps of BC hold. Against the figures of global routing, WC setup
+misses by 16.7 ps from ``i_rreq[24]`` to ``o_rreq_ready``, which does not
+decide. That path runs from an input straight to an output through the
+read table's select of the request's die (see `psb_fq`_). The run took
+144 minutes at a peak of 18.6 GB beside another layout.
 
 psb_regs
 ~~~~~~~~

@@ -94,8 +94,9 @@ PNR_HALO_psb_fq        = 6 6
 # tree, and the unit clock takes the built tree after clock tree synthesis,
 # so no figures from that run are kept. On a die of 230 by 220 µm the tree
 # spread over 101 ps but global routing stopped with congestion over the
-# macros, and on this die it spreads over 210 ps and hold repair stops
-# short in clock tree synthesis (doc/layout.rst).
+# macros. On this die it spreads over 210 ps and hold repair stops short
+# in clock tree synthesis, and on the walk across all dies global routing
+# does not converge and o_rreq_ready misses setup (doc/layout.rst).
 PNR_DIE_psb_fq             = 0 0 270 260
 PNR_CORE_psb_fq            = 5 5 265 255
 PNR_GRT_REROUTE_psb_fq     = 1
@@ -122,6 +123,11 @@ PNR_GRT_REROUTE_psb_fq_small = 1
 # at the tree on placement parasitics, reached the buffer limit (RSZ-0060),
 # so only the repair after global routing aims higher.
 PNR_GRT_HOLD_MARGIN_psb_fq_small = 40
+# On the walk across all dies the routed tree reached an in-flight table
+# register file's clock pin 99 ps after the flop that writes its address, and
+# BC hold missed by 48.9 ps. Clock tree synthesis clusters the macro clock
+# pins in pairs within 20 µm, as in psb_fq. Clusters of one crashed it.
+PNR_CTS_ARGS_psb_fq_small = -macro_clustering_size 2 -macro_clustering_max_diameter 20
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304

@@ -11,9 +11,10 @@ This is release 1.0 with the resume walk across all dies added after it.
 Every make test target named below passes on this RTL. The figures of the
 resume, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
 rows were printed on this RTL, and the others on the release RTL, whose dump
-path this change leaves as it was. The layout rows of `psb_resume` and
-`psb_fq_small` come from this RTL, and the other layout rows are those of the
-release RTL (see the known issues).
+path this change leaves as it was. The layout rows of `psb_resume`,
+`psb_fq_small`, `psb_fq` and its two tables come from this RTL, and the other
+layout rows are those of the release RTL, whose blocks this change leaves as
+they were.
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -195,8 +196,8 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic | 2,048 | 3, and the three blocks above | 63,825 | 58% | +330.6 | +46.0 | +468.4 | +3.0 | +36.6 | 0 | 0 | pass |
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` | 45,306 | 14, and the two blocks above | 65,000 | 39% at the start | | | | | | | | not routed, stopped in clock tree synthesis with hold 21.0 ps short |
-| `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 42,906 | 12 | 21,273 | 45% | +356.6 | +83.8 | +532.3 | -23.6 | +14.1 | 0 | 0 | pass |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
+| `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | not read off this run | 83,083 | 17 | 54,609 | 41% | +8.3 | +63.7 | +175.1 | -46.6 | +14.1 | 0 | 0 | pass, on the walk across all dies |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 20,393 | 17,662 | 2 | 7,479 | 43% | +434.3 | +51.6 | +622.3 | +7.0 | +7.0 | 0 | 0 | pass |
@@ -211,9 +212,9 @@ and each block's runs. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of the large build's `psb_fq` | not routed in eight runs. On 230 by 220 µm its tree spreads over 101 ps and hold is met, but global routing stops with congestion on M6 and M7 over the macros. On this RTL, on 270 by 260 µm the tree spreads over 210 ps and hold repair stops 21.0 ps short at `o_fw_tvalid[9]`, and on 250 by 240 µm (177 ps) hold is met but 6 of its buffers cannot be placed, so both runs stop in clock tree synthesis. The whole flash queue at the small build's parameters (`psb_fq_small`) passes (`doc/layout.rst`) |
+| Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layouts of `psb_fq_small` and `psb_fq` on the walk across all dies | not run on this RTL, so their rows are the release RTL's. `psb_resume` is laid out on this RTL and passes, but only with swap added to the machine, since its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads (`doc/layout.rst`) |
+| Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
 | Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), and a stop with a wanted page not yet commanded (`c_dropped_want`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
