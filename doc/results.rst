@@ -515,9 +515,8 @@ total           19 min 36 s  69 min 38 s  56 min 45 s  23 min 53 s
 
 The totals include the tool checks and the galois install. The eight-core
 run used 7,390 CPU seconds in its stages and the two-core run 8,319. An
-earlier eight-core run on this RTL, with the stages one after the other and
-the release's builds, took 42 min 6 s and 11,086 CPU seconds beside a layout
-in swap. Three changes account for the difference: the mutant copies
+earlier eight-core run on this RTL, with the stages one after the other,
+took 42 min 6 s and 11,086 CPU seconds beside a layout in swap. Three changes account for the difference: the mutant copies
 compile the tests' own code without optimization (``TOP_TEST_OPT=0``), the
 mutation run fills the cores that the longest tests leave idle, and the
 large testbench is built first so that ``top-full_chain``, the
