@@ -7,14 +7,14 @@ the channels, and seals a generation-numbered checkpoint. At the next power-up
 it scans the dump, picks the newest complete generation and hands firmware a
 manifest.
 
-This is release 1.0 with the resume walk across all dies added after it.
-Every make test target named below passes on this RTL. The figures of the
-resume, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
-rows were printed on this RTL, and the others on the release RTL, whose dump
-path this change leaves as it was. The layout rows of `psb_resume`,
-`psb_fq_small`, `psb_fq` and its two tables come from this RTL, and the other
-layout rows are those of the release RTL, whose blocks this change leaves as
-they were.
+This is release 1.0 with two features added after it: the resume walk
+across all dies, and read retry with shifted read levels. Every make test
+target named below passes on this RTL. The figures of the resume, read
+retry, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
+rows were printed on the RTL that their rows name, and the others on the
+release RTL, whose dump path these changes leave as it was. Read retry
+changes `psb_resume`, `psb_regs` and the read table of `psb_fq`; the layout
+table says which RTL each of its rows was laid out on.
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -50,12 +50,13 @@ they were.
 | Seal copies, fall-back by one generation, manifest for firmware, newest generation seen in `RESUME_NEWEST`, resume reads held in a table with one place per die and bound to a decoder at the head of their channel | `psb_resume`, `psb_fq_read` |
 | Repeat dumps after an incomplete dump: inherited entries, numbering after the previous data pages, up to four links in the seal, resume through the links | `psb_seq_chain`, `psb_ckpt_chain`, `psb_resume` |
 | Tag pages with the host tag and stamp of every skipped and poisoned entry, written before the seal and counted in the space and energy reserves | `psb_ckpt_job`, `psb_rdma`, `psb_wcq` |
+| Read retry with shifted read levels: an 8-bit signed read-level offset in each flash read command, a table of eight offsets and a retry count (0 after reset, which keeps the release's behaviour), each trailer, seal copy or pass 2 page that fails to decode read again in a fixed order of levels, a level remembered per scan entry, erased pages judged at the default level only, copies decoded at the default level preferred, a level word per manifest entry, two resume counters and a `RETRY_FAIL` event | `psb_resume`, `psb_resume_seal`, `psb_resume_walk`, `psb_regs`, `psb_fq_read` |
 | APB4 registers with range checks that refuse an empty block pool or a zero window, pool and scan windows, events and interrupts | `psb_regs` |
 | Event log of 64 entries with mode, timestamp and argument, counted drops, an interrupt from every listed event | `psb_regs_log` |
 
-Not in this release: cross-die XOR parity over the dump area, read retry
-with shifted read levels, AES-XTS encryption of the dumped data, background
-L2P checkpointing and per-namespace energy budgets.
+Not built: cross-die XOR parity over the dump area, AES-XTS encryption of
+the dumped data, background L2P checkpointing and per-namespace energy
+budgets.
 
 The specification is `doc/interface.rst` with `doc/registers.rst`. The
 review cases and their tests are in `doc/design_review.rst`. The firmware
@@ -101,6 +102,8 @@ make mutant-m03-proof  # eqy proof of mutation row m03 (outside CI, 8 min)
 make measure-dump      # full-size dump of the large build (outside CI, 2 min)
 make measure-resume    # resume of that dump at two read times (outside CI, 55 min)
 make power-cut         # 2,000 power-cut trials (outside CI, 10 min on three cores)
+make measure-resume-drift  # resume of that dump with a quarter of it drifted, retry on (outside CI, 14 min)
+make power-cut-drift   # 300 power-cut trials with drifted blocks, retry on (outside CI, 4 min)
 make synth     # ASAP7 synthesis and slow-corner timing of the large build (outside CI)
 make netlist-test    # large_dump on the synthesized netlist in Verilator (outside CI)
 make netlist-xstart  # reset of the synthesized netlist from an all-X start in Icarus (outside CI)
@@ -159,7 +162,10 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
 | [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,745 cycles (14.9 ms) at 40 cycles and 5,054,084 (15.8 ms) at 8,000, as the model predicts (seed 33) | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
 | [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
-| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed, on the walk across all dies | `power-cut` |
+| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the RTL with read retry | `power-cut` |
+| [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 12 of 12 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die | `top-retry_levels` and eleven more |
+| [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
+| [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed | `power-cut-drift` (outside `make test`) |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
@@ -215,6 +221,8 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
+| Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
+| A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
 | Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), and a stop with a wanted page not yet commanded (`c_dropped_want`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
