@@ -20,16 +20,18 @@ smaller ones stay in flops. Lint, elab and simulation never see the macros.
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.
 
-The figures below come from a ``make synth`` run on the RTL of the resume
-walk across all dies, which took 23 minutes (Yosys 20.0 minutes on one core
-at a peak of 1.4 GB) beside a layout and simulations. The release RTL gave
-398,639 cells, 119 of them macros, and +358.2 ps on the same worst path.
+The figures below come from a ``make synth`` run on the RTL of read retry,
+which took 17 minutes (Yosys 16.4 minutes on one core at a peak of 1.5 GB)
+beside two layouts and simulations. The RTL of the resume walk across all
+dies gave 455,945 cells, 121 of them macros, 162,540 µm² and +358.2 ps on
+the same worst path, and the release RTL 398,639 cells, 119 of them macros,
+and +358.2 ps.
 
 ======================== ======================== ==============================================
 Figure                   Target                   Measured
 ======================== ======================== ==============================================
-Whole large build        fits the flow, memories  455,945 cells, 121 of them macros, 162,540 µm²
-                         in macros                of which 99,411 µm² in macros
+Whole large build        fits the flow, memories  475,880 cells, 126 of them macros, 168,628 µm²
+                         in macros                of which 102,922 µm² in macros
 ======================== ======================== ==============================================
 
 The slacks are at the slow corner (WC, 0.63 V, 100 C) and 320 MHz, before
@@ -46,28 +48,28 @@ slow corner uses as it is.
      - Slack
      - From and to
    * - any path, also the worst input path
-     - +358.2 ps
-     - ``i_pwrite`` to ``u_regs.u_log`` ``dropped_r[10]``
+     - +343.0 ps
+     - ``i_paddr[0]`` to ``u_regs.u_log`` ``dropped_r[14]``
    * - register to register
-     - +1,064.6 ps
+     - +1,065.2 ps
      - ``u_fq.u_place`` ``table_waddr[2]`` to ``u_fq.u_place.u_die``
        ``o_free_pages[10]``
    * - to an output
-     - +1,139.8 ps
-     - a ``u_fq.u_route`` flop to ``o_fw_tlast[9]``
+     - +1,100.2 ps
+     - a ``u_fq.u_route`` flop to ``o_fw_tlast[8]``
    * - through the resume page reads
-     - +1,764.6 ps
-     - ``u_resume.u_fetch`` ``valid_r[37]`` to the write data of the
+     - +1,890.9 ps
+     - ``u_resume.u_fetch`` ``valid_r[41]`` to the write data of the
        ``u_resume.u_table`` manifest macro
    * - through the resume walk
-     - +1,577.4 ps
-     - ``u_resume.u_scan.u_walk`` ``die_state_r[0][23]`` to the write data of
-       the ``u_resume.u_table`` manifest macro
+     - +1,712.9 ps
+     - ``u_resume.u_scan.u_walk`` ``die_state_r[1][1]`` to the walk's level
+       RAM (``u_level``), which stays in flops
    * - through fq's read table
-     - +1,143.3 ps
-     - ``i_fr_tvalid[7]`` to ``u_fq.u_read`` ``full_tag_r[1]``
+     - +1,124.3 ps
+     - ``i_fr_tvalid[8]`` to ``u_fq.u_read`` ``full_tag_r[6]``
    * - through the repeat-dump chain of ckpt
-     - +1,864.9 ps
+     - +1,924.9 ps
      - ``u_ckpt.u_chain``
    * - through the repeat-dump chain of seq
      - +2,404.7 ps
@@ -161,8 +163,9 @@ A failure names the output and the first cycles in which it was wrong.
 The target is every control output known and at its reset level from the
 first cycle after reset. On the netlist of the ``make synth`` run above, all
 18 checked outputs were known and at level in all 500 cycles, and 8 of them
-were unknown before the reset edge. The target took 126 s, the run 68 of
-them, beside a layout. On the release netlist the compile took 38 s and the
+were unknown before the reset edge. The compile took 49 s and the run 62 s,
+beside two layouts and a netlist build. The netlist of the walk across all
+dies gave the same result in 126 s, the run 68 of them. On the release netlist the compile took 38 s and the
 run 44 s. An earlier build of this bench, run by hand with
 ``+reset_cycles=0``, failed with 16 outputs unknown in every cycle, so the
 check does see a netlist that is not reset.
