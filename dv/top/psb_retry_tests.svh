@@ -433,6 +433,103 @@ task automatic test_retry_stop();
                "first pages recovered on every die");
 endtask
 
+// A fault while the seal check retries a copy: the check stops with the
+// scan, no read is commanded after the stop ends, and RESUME at once after
+// power returns uses the copy at level 3
+task automatic test_retry_seal_stop();
+  model_dump dump;
+  model_resume expected;
+  scan_block_t dies[$];
+  scan_block_t blocks[$];
+  bit [26:0] seal;
+  longint unsigned stopped_at;
+  longint unsigned beats;
+  longint unsigned statuses;
+  bit [31:0] value;
+
+  default_config();
+  erase_all();
+  spaced_table(3, -RETRY_STEP, -RETRY_STEP);
+  dump = walk_model_dump(43, 120);
+  walk_dies(CHANNELS, dies);
+  walk_preload(dump, dies, 230, 1, blocks);
+  seal = walk_find(43, dump.n);
+  // trailer at levels 2 and 3, chunks at level 3 only: the check reads the
+  // copy at 2 in its first round and at 0, 1 and 3 in its second
+  store.set_drift(seal, -20, 4, -4);
+  flash_read_time = 400;
+  walk_restart(blocks);
+  u_apb.write(REG_FAULT_WINDOW, 2);
+
+  walk_clear();
+  walk_record = 1;
+  fault_seen = 0;
+  fork
+    begin
+      bit found;
+      int seen;
+      longint unsigned start;
+      found = 0;
+      seen = 0;
+      start = cycle;
+      while (!found) begin
+        @(posedge clk);
+        for (; seen < walk_reads.size(); seen++)
+          if (walk_reads[seen].full && walk_reads[seen].addr == seal &&
+              walk_reads[seen].offset == retry_offset[1])
+            found = 1;
+        if (cycle - start > 2000000) tb_fail("stop in a seal retry: seal not read at level 1");
+      end
+      u_pmic.power_fail(2'b01);
+    end
+  join_none
+  walk_command_resume();
+  while (!fault_seen) @(posedge clk);
+  walk_wait_end("stop in a seal retry", 400000);
+  walk_record = 0;
+  walk_log_done(stopped_at);
+  stopped_at = 0;
+  foreach (resume_log[index]) begin
+    if (resume_log[index].code == EV_RESUME_STOPPED)
+      stopped_at = reset_end_cycle + resume_log[index].stamp;
+    if (resume_log[index].code == EV_RETRY_FAIL || resume_log[index].code == EV_RESUME_DONE)
+      tb_error($sformatf("stop in a seal retry: %s logged", entry_text(resume_log[index])));
+  end
+  if (stopped_at == 0) tb_error("stop in a seal retry: no RESUME_STOPPED in the log");
+  foreach (walk_reads[index]) begin
+    if (walk_reads[index].full && walk_reads[index].addr == seal &&
+        walk_reads[index].offset == retry_offset[3])
+      tb_error($sformatf("stop in a seal retry: seal read at level 3 in cycle %0d, fault in %0d",
+                         walk_reads[index].command, fault_cycle));
+    if (walk_reads[index].command > stopped_at || walk_reads[index].status == 0 ||
+        walk_reads[index].status > stopped_at)
+      tb_error($sformatf("stop in a seal retry: %s commanded in cycle %0d, status %0d, stop ended in %0d",
+                         read_text(walk_reads[index].full, walk_reads[index].addr,
+                                   walk_reads[index].offset), walk_reads[index].command,
+                         walk_reads[index].status, stopped_at));
+  end
+  $display("stop in a seal retry: fault in cycle %0d, %0d reads, stop ended in %0d", fault_cycle,
+           walk_reads.size(), stopped_at);
+  u_apb.read(REG_RESUME_STATUS, value);
+  if (value[1:0] != 2'd3) tb_error($sformatf("stop in a seal retry: RESUME_STATUS %h", value));
+
+  // nothing of the stopped check comes later, and the next RESUME uses the
+  // copy at level 3
+  beats = walk_beats_taken;
+  statuses = walk_read_statuses;
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  fault_seen = 0;
+  wait_cycles(2000);
+  if (walk_beats_taken != beats || walk_read_statuses != statuses)
+    tb_error($sformatf("stop in a seal retry: %0d beats and %0d statuses after the stop",
+                       walk_beats_taken - beats, walk_read_statuses - statuses));
+  walk_resume(blocks, "RESUME after the seal stop", expected);
+  retry_summary(expected, "RESUME after the seal stop");
+  retry_expect(expected.result == 1 && expected.generation == 43 && expected.addr[dump.n] == seal &&
+               expected.level[dump.n] == 3, "the seal used at level 3");
+endtask
+
 // RETRY_COUNT and RETRY_OFFSETk: reset values, the field checks, the
 // checks of the offsets in use, the reserved words around them, and
 // writes during RESUME refused with the table kept

@@ -727,6 +727,7 @@ module tb_psb_top;
       "retry_exhaust",
       "retry_off",
       "retry_stop",
+      "retry_seal_stop",
       "retry_regs",
       "retry_disturbed_erased",
       "retry_failed_program",
@@ -874,6 +875,7 @@ module tb_psb_top;
   `PSB_TEST(retry_exhaust)
   `PSB_TEST(retry_off)
   `PSB_TEST(retry_stop)
+  `PSB_TEST(retry_seal_stop)
   `PSB_TEST(retry_regs)
   `PSB_TEST(retry_disturbed_erased)
   `PSB_TEST(retry_failed_program)

@@ -498,10 +498,11 @@ measure-resume-small: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,measure_resume_small,small,33,+timeout=40000000)
 
 # Read retry: levels and their words, trailers, seal copies and pages
-# recovered or lost, retry off, a stop in a retry, the registers, a
+# recovered or lost, retry off, a stop in a retry and one in the seal
+# check's retry, the registers, a
 # disturbed erased page, shifted failed programs, a heavily drifted scan,
 # torn pages on every die and two read times
-TOP_RETRY_TESTS := retry_levels retry_trailer retry_seal retry_exhaust retry_off retry_stop retry_regs \
+TOP_RETRY_TESTS := retry_levels retry_trailer retry_seal retry_exhaust retry_off retry_stop retry_seal_stop retry_regs \
 	retry_disturbed_erased retry_failed_program retry_read_times
 TOP_RETRY_LARGE_TESTS := retry_heavy retry_torn_pages
 TOP_TESTS += $(addprefix top-,$(TOP_RETRY_TESTS) $(TOP_RETRY_LARGE_TESTS))
@@ -524,6 +525,9 @@ top-retry_off: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-retry_stop: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,retry_stop,small,106,+timeout=3000000)
+
+top-retry_seal_stop: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_seal_stop,small,113,+timeout=3000000)
 
 top-retry_regs: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,retry_regs,small,107,+timeout=3000000)
