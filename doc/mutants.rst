@@ -80,6 +80,15 @@ before any of them ran. The ``--since`` option keeps only candidate lines
 that ``git diff`` shows as added since that revision. The table now holds
 37 rows.
 
+Read retry rewrote the line of m38 (the page table write of the fetch
+slots), so m38 left the table. Eleven rows, m45 to m55, were then drawn over
+the lines that read retry added in ``psb_resume*.sv``, ``psb_fq_read.sv``,
+``psb_fq_place.sv`` and ``psb_regs*.sv``: ten with seed 2036 (``draw --add
+--count 10 --since 12989fe``), five control and five data, and one data row
+with seed 2037 (``--kind data --count 1``) in place of m38. The test of each
+new row was chosen by reading which test reaches its line, and the table was
+committed before any of them ran. The table now holds 47 rows.
+
 At the draw the test of a row is chosen by unit: the unit's own testbench
 for bchenc, bchdec and wcq, and otherwise the top-level test that exercises
 the unit most. Since a row only needs some test that kills it, each row now
@@ -229,42 +238,52 @@ draw, which the edits above it have moved, is in ``dv/mutants/mutants.tsv``.
 Row   Unit    File                     Line  Kind     Test                 Result
 ===== ======= ======================== ===== ======== ==================== ===================
 m01   wcq     psb_wcq.sv               206   control  top-dram_error       killed
-m03   resume  psb_resume_scan.sv       451   data     top-resume_damage    equivalent (eqy)
+m03   resume  psb_resume_scan.sv       563   data     top-resume_damage    equivalent (eqy)
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            96    data     top-one_channel      killed
 m08   ckpt    psb_ckpt_journal.sv      275   data     top-all_classes      killed
 m10   fq      psb_fq_pool.sv           188   data     top-regs_cases       killed
-m11   fq      psb_fq_read.sv           253   data     top-regs_cases       killed
+m11   fq      psb_fq_read.sv           254   data     top-regs_cases       killed
 m12   rdma    psb_rdma.sv              425   data     top-large_read_turns killed
-m13   regs    psb_regs_cfg.sv          293   data     top-regs_cases       killed
-m14   resume  psb_resume_table.sv      334   data     top-regs_cases       killed
+m13   regs    psb_regs_cfg.sv          345   data     top-regs_cases       killed
+m14   resume  psb_resume_table.sv      368   data     top-regs_cases       killed
 m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
 m16   fq      psb_fq.sv                350   control  top-dram_error       killed
 m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
-m19   resume  psb_resume_table.sv      139   control  top-regs_cases       killed
+m19   resume  psb_resume_table.sv      153   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
 m23   seq     psb_seq.sv               257   control  top-resume_stop      killed
 m24   fq      psb_fq_place.sv          333   control  top-dram_error       killed
 m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
-m26   regs    psb_regs.sv              512   control  top-regs_cases       killed
+m26   regs    psb_regs.sv              521   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
 m29   regs    psb_regs_event.sv        89    control  top-regs_cases       killed
 m31   rdma    psb_rdma.sv              464   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-regs_cases       killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
-m35   resume  psb_resume_newest.sv     113   control  top-resume_damage    killed
-m36   resume  psb_resume_scan.sv       203   data     top-resume_damage    killed
-m37   resume  psb_resume_walk.sv       455   control  top-resume_damage    killed
-m38   resume  psb_resume_fetch.sv      182   data     top-resume_damage    killed
-m39   fq      psb_fq_read.sv           340   data     top-resume_damage    killed
-m40   fq      psb_fq_read.sv           217   data     top-resume_damage    killed
-m41   fq      psb_fq_read.sv           215   data     top-resume_damage    killed
-m42   resume  psb_resume_walk.sv       422   control  top-resume_damage    killed
-m43   resume  psb_resume_scan.sv       342   control  top-resume_damage    killed
-m44   fq      psb_fq_read.sv           382   control  top-resume_damage    killed
+m35   resume  psb_resume_newest.sv     122   control  top-resume_damage    killed
+m36   resume  psb_resume_scan.sv       239   data     top-resume_damage    killed
+m37   resume  psb_resume_walk.sv       411   control  top-resume_damage    killed
+m39   fq      psb_fq_read.sv           343   data     top-resume_damage    killed
+m40   fq      psb_fq_read.sv           218   data     top-resume_damage    killed
+m41   fq      psb_fq_read.sv           216   data     top-resume_damage    killed
+m42   resume  psb_resume_walk.sv       583   control  top-resume_damage    killed
+m43   resume  psb_resume_scan.sv       429   control  top-resume_damage    killed
+m44   fq      psb_fq_read.sv           385   control  top-resume_damage    killed
+m45   resume  psb_resume_seal.sv       181   data     top-retry_seal       killed
+m46   resume  psb_resume_fetch.sv      164   data     top-retry_levels     killed
+m47   resume  psb_resume_seal.sv       186   control  top-retry_seal       killed
+m48   regs    psb_regs_cfg.sv          153   data     top-retry_regs       killed
+m49   resume  psb_resume_scan.sv       242   data     top-resume_stop      killed
+m50   resume  psb_resume_seal.sv       210   data     top-retry_seal       killed
+m51   resume  psb_resume_walk.sv       131   control  top-retry_levels     killed
+m52   resume  psb_resume_seal.sv       240   control  top-retry_seal_stop  killed
+m53   resume  psb_resume_scan.sv       460   control  top-resume_fallback  killed
+m54   resume  psb_resume_seal.sv       68    control  top-retry_seal       killed
+m55   resume  psb_resume_seal.sv       302   data     top-retry_seal       killed
 ===== ======= ======================== ===== ======== ==================== ===================
 
 With their tests of the table, most rows die on an assertion or a testbench
@@ -294,18 +313,30 @@ m31   top-dram_error       a data page differs from the model's
 m32   top-regs_cases       ``STATUS`` never shows the power good
 m35   top-resume_damage    the result registers differ from the model's
 m36   top-resume_damage    the 2,000,000-cycle watchdog
-m37   top-resume_damage    ``a_bounds`` in ``psb_resume_walk``
-m38   top-resume_damage    ``a_found_bound`` in ``psb_resume_scan``
+m37   top-resume_damage    the 2,000,000-cycle watchdog
 m39   top-resume_damage    the 2,000,000-cycle watchdog
 m40   top-resume_damage    ``a_command_die_free`` in ``psb_fq_read``
 m41   top-resume_damage    ``a_command_die_free`` in ``psb_fq_read``
 m42   top-resume_damage    ``a_order`` in ``psb_resume_walk``
 m43   top-resume_damage    ``a_pass2_settled`` in ``psb_resume_scan``
 m44   top-resume_damage    ``a_kind_owner`` in ``psb_fq_read``
+m45   top-retry_seal       ``a_copies_bounded`` in ``psb_resume_scan``
+m46   top-retry_levels     ``RESUME_PAGES`` is 0, the model's 36
+m47   top-retry_seal       the test's limit: the scan is not done 3,000,000
+                           cycles after RESUME
+m48   top-retry_regs       a write of ``RETRY_COUNT`` is not refused
+m49   top-resume_stop      ``a_reads_done_at_end`` in ``psb_top``
+m50   top-retry_seal       a trailer read that the model's seal check does
+                           not make
+m51   top-retry_levels     ``a_levels_once`` in ``psb_resume_walk``
+m52   top-retry_seal_stop  ``a_no_request_when_stopping`` in ``psb_resume_scan``
+m53   top-resume_fallback  ``a_start_idle`` in ``psb_resume_seal``
+m54   top-retry_seal       ``a_levels_once`` in ``psb_resume_seal``
+m55   top-retry_seal       ``a_seal_level`` in ``psb_resume_scan``
 ===== ==================== ===================================================
 
-Row m21 stalls the decoder's syndrome input, and rows m36 and m39 stall the
-resume walk and the read table. Their tests run to the 2,000,000-cycle
+Row m21 stalls the decoder's syndrome input, and rows m36, m37 and m39 stall
+the resume walk and the read table. Their tests run to the 2,000,000-cycle
 watchdog, which makes them the slowest rows. Rows m20 and
 m24 stall the seal and the page dispatch, and ``top-dram_error`` stops when
 the dump's interrupt has not come after 400,000 cycles. Row m08 rounds the
@@ -317,6 +348,22 @@ Row m23 ignores a power fault during a resume. It passed
 ``top-resume_stop``. On the same mutant build that test failed because the
 scan kept reading after the fault (168 reads) and ``RESUME_STOPPED`` stayed
 at 0.
+
+Of the rows drawn over read retry, four survived the tests chosen at the
+draw. Rows m47 (no read in the seal check's second round) and m55 (the
+check's copy taken as used at every start) survived ``top-resume_damage``,
+which runs with retry off, and ``top-retry_seal`` kills both. Row m49 ends a
+stop while the fetch slots are still busy. It survived
+``top-resume_damage``, which has no stop, and ``top-resume_stop`` kills it.
+Row m52 lets the seal check run on through a stop. It survived
+``top-retry_stop`` and ``top-resume_stop``, whose faults come in pass 1 and
+pass 2, not in the seal check, and no test stopped a RESUME there. The new
+test ``top-retry_seal_stop`` raises the fault when the seal check reads a
+copy again at level 1 and fails when the copy is read at level 3 after it,
+or when any read is commanded after the stop ends. It passes on the design,
+and on the m52 copy the check asks for the level 3 read while the scan
+stops, which ``a_no_request_when_stopping`` in ``psb_resume_scan`` catches.
+It is m52's test.
 
 Row m03 turns the clamp of ``PAGES_PER_BLOCK`` to the scan's block size from
 ``>`` into ``>=``. Both forms give the block size when the two are equal, so

@@ -507,7 +507,7 @@ blocks in three drifted, of which 298 must agree with the model. Both run
 outside ``make test``, and ``power-cut`` keeps retry off.
 
 The retry tests of ``make test`` gave the following, each on its own seed
-(101 to 112). Reads retried and recovered are the model's counts. The
+(101 to 113). Reads retried and recovered are the model's counts. The
 design's ``RESUME_RETRIED`` and ``RESUME_RECOVERED`` matched them in every
 RESUME with retry on, and the result, the manifest, its level words and
 ``RETRY_FAIL`` matched in every RESUME.
@@ -546,6 +546,12 @@ RESUME with retry on, and the result, the manifest, its level words and
      - no read commanded after the fault, stop ended 535 cycles after it
      - 8, 8 in the next RESUME
      - ``top-retry_stop``
+   * - Fault while the seal check reads a copy again, RESUME at once after
+       power returns
+     - no read commanded after the stop, which ended 5,069 cycles after the
+       fault; then valid with the seal at level 3
+     - 2, 2 in the next RESUME
+     - ``top-retry_seal_stop``
    * - Table and count written during RESUME, then retry off
      - every write refused, the scan kept its table
      - 3, 3 and 0, 0
