@@ -373,7 +373,9 @@ applies the row to one copy with ``dv/mutants/apply_row.py`` and runs
 parameters (8 channels, 4 dies) with the ``sat`` strategy. On the release
 RTL it proved all 1,565 partitions equivalent in 117 s. Its file lists now
 also name the RAM wrappers and ``psb_resume_walk.sv``, and on the RTL of the
-walk across all dies it proved all 3,400 partitions equivalent in 464 s. The
+walk across all dies it proved all 3,400 partitions equivalent in 464 s. With
+read retry the lists also name ``psb_resume_seal.sv``, and on that RTL it
+proved all 5,807 partitions equivalent in 456 s. The
 clamp does not depend on either parameter.
 
 Row m34 changed the loop head in ``psb_resume_fetch`` that picked the first
