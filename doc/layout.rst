@@ -1101,6 +1101,16 @@ synthesis found 531 endpoints short of hold and took 598 buffers, against
 hold, and the worst slack is +7.0 ps of BC hold in both timings. The run
 took 36 minutes at a peak of 8.1 GB.
 
+Read retry adds the retry count, the eight offsets and the two resume
+counters, and the block grows to 22,189 cells in ``make synth``. Laid out
+with the settings of the third run, it passes at the first attempt with
+19,037 cells, 7,948 µm² of core and 44% utilization, which gives the figures
+of the table. Clock tree synthesis took 398 hold buffers. The routed tree
+came out at 115.1 to 139.7 ps at BC and 197.8 to 234.9 ps at WC, inside the
+figures it was timed at, and at that tree every slack is positive, the worst
+being +25.5 ps of BC hold. The run took 77 minutes at a peak of 7.3 GB,
+beside the ``psb_resume`` layout, ``make synth`` and the tests.
+
 psb_rdma
 ~~~~~~~~
 
