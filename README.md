@@ -13,8 +13,10 @@ target named below passes on this RTL. The figures of the resume, read
 retry, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
 rows were printed on the RTL that their rows name, and the others on the
 release RTL, whose dump path these changes leave as it was. Read retry
-changes `psb_resume`, `psb_regs` and the read table of `psb_fq`; the layout
-table says which RTL each of its rows was laid out on.
+changes `psb_resume`, `psb_regs` and the read table of `psb_fq`. A layout
+row says in its result when it was laid out on the RTL of either feature,
+and the other rows are those of the release RTL, whose blocks the two
+features leave as they were.
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -200,9 +202,9 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_bchdec_chien` | M = 14, T = 16, P = 32 | 38,534 | 33,302 | 0 | 20,101 | 27% | +809.3 | +74.9 | +1,201.3 | +38.9 | +38.9 | 0 | 0 | pass |
 | `psb_bchdec_bm` | M = 14, T = 16 | 22,333 | 26,665 | 0 | 11,670 | 30% | +1,145.5 | +50.0 | +1,388.5 | +23.2 | +49.8 | 0 | 0 | pass |
 | `psb_bchdec` | M = 14, T = 16, P = 32 | 386 and its own logic | 2,048 | 3, and the three blocks above | 63,825 | 58% | +330.6 | +46.0 | +468.4 | +3.0 | +36.6 | 0 | 0 | pass |
-| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass |
-| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass |
-| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
+| `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass, also on the walk across all dies |
+| `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass, also on the walk across all dies |
+| `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed, on the walk across all dies: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | not read off this run | 83,083 | 17 | 54,609 | 41% | +8.3 | +63.7 | +175.1 | -46.6 | +14.1 | 0 | 0 | pass, on the walk across all dies |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
