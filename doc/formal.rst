@@ -248,9 +248,10 @@ Property                Rule
                         holds no read, from the second cycle out of reset.
 ``a_command_owed``      A command is shown only for a place that holds a
                         read.
-``a_command_payload``   The command carries the request's block and page, the
-                        read operation of its kind, and the tag with the read
-                        bit set and the place number.
+``a_command_payload``   The command carries the request's block, page and
+                        read-level offset, the read operation of its kind,
+                        and the tag with the read bit set and the place
+                        number.
 ``a_die_free``          A command is taken only for a die with no read in
                         flight.
 ``a_command_stable``    A command shown and not taken is shown again,

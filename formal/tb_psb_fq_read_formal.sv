@@ -95,9 +95,10 @@ module tb_psb_fq_read_formal
   // command to its status. A drop keeps only the place of a command shown,
   // and a request taken during a drop is dropped at once.
   typedef struct packed {
-    read_kind_e         kind;
-    logic [BLOCK_W-1:0] block;
-    logic [PAGE_W-1:0]  page;
+    read_kind_e          kind;
+    logic [BLOCK_W-1:0]  block;
+    logic [PAGE_W-1:0]   page;
+    logic [OFFSET_W-1:0] read_offset;
   } want_t;
 
   logic                       started_r = 1'b0;
@@ -133,7 +134,8 @@ module tb_psb_fq_read_formal
       want_r[request_slot] <= '{
           kind: i_rreq.kind,
           block: i_rreq.addr.block,
-          page: i_rreq.addr.page
+          page: i_rreq.addr.page,
+          read_offset: i_rreq.read_offset
       };
     end
     shown_cmd_r  <= rcmd;
@@ -176,7 +178,8 @@ module tb_psb_fq_read_formal
           die: rcmd.die,
           block: command_want.block,
           page: command_want.page,
-          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(command_slot)})
+          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(command_slot)}),
+          read_offset: command_want.read_offset
       };
 
   assign check_request_free = !request_take || !held_r[request_slot];
@@ -221,7 +224,8 @@ module tb_psb_fq_read_formal
           die: DIE_W'(u_read.cmd_slot_r),
           block: loaded_want.block,
           page: loaded_want.page,
-          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(u_read.cmd_slot_r)})
+          tag: FTAG_W'({1'b1, (FTAG_W - 1)'(u_read.cmd_slot_r)}),
+          read_offset: loaded_want.read_offset
       };
 
   always_comb begin
