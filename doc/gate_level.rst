@@ -117,8 +117,11 @@ units out of Verilator's inlining, and ``GATE_JOBS`` (default 3) sets the
 C++ compile jobs.
 
 The target is that ``large_dump`` passes against the reference model. On
-the netlist of ``make synth`` on the RTL of the walk across all dies it
+the netlist of the ``make synth`` run above, on the RTL of read retry, it
 passes with the same figures as on the release netlist below. The build
+took 3,505 s with two jobs beside two layouts, the tests of ``.ci/run`` and
+the power-cut trials, and the run 70 s. On the netlist of the walk across
+all dies it passed with the same figures too. The build
 took 2,309 s on two cores beside two layout runs and other builds, and the
 run 61 s. On the netlist of the release RTL it passes: 375 entries were
 sealed 152,181 cycles after the line dropped, as the RTL does in

@@ -176,7 +176,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 475,880 cells, 126 of them macros, on the RTL with read retry | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +343.0 ps, on the RTL with read retry | `make synth` (outside CI) |
-| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of this RTL, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
+| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles, on the netlist of the RTL with read retry | `netlist-xstart` (outside CI) |
 | [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 19 min 36 s on eight cores with the machine to itself, and 69 min 38 s on two cores beside two layout runs on the other six. The release RTL took 23 min 53 s on eight cores and 56 min 45 s on two | `.ci/run` |
 
