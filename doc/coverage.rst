@@ -91,32 +91,57 @@ Result
 ------
 
 The figures come from the ``make coverage`` stage of a clean-clone
-``.ci/run`` on the RTL of the resume walk across all dies, with an empty HOME
-and two jobs on two cores:
+``.ci/run`` on the RTL of read retry, with an empty HOME and eight jobs,
+beside two layouts and other runs. Its formal stage failed, because the read
+table proof did not yet know the request's offset field; the stages before
+it, which give these figures, passed. The RTL of the walk across all dies
+gave lines 99.3% (4,148 of 4,176), branches 98.6% (1,402 of 1,422) and 19 of
+23 cover properties.
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.3%    4,148 of 4,176
-Branches     at least 90%   98.6%    1,402 of 1,422
-Cover props  listed only    19 of 23 see below
+Lines        at least 90%   99.3%    4,404 of 4,433
+Branches     at least 90%   98.5%    1,469 of 1,492
+Cover props  listed only    27 of 34 see below
 ============ ============== ======== ===========
 
-``make coverage`` merged 87 simulator runs of 85 test targets in 5 s, and
+``make coverage`` merged 100 simulator runs of 98 test targets in 4 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
-Four cover properties of the resume were never hit. Two passing copies of one
-page never gave their verdicts in the same cycle (``c_page_verdicts_same_seq``
-in ``psb_resume``), a trailer verdict and a
-page verdict were never taken in the same cycle
-(``c_scan_and_fetch_verdicts``), no stop met a wanted page whose full read
-was not yet commanded (``c_dropped_want``), and no seal copy arrived below a
-kept copy of the same page (``c_same_page_lower`` in ``psb_resume_newest``).
-The last one cannot happen at the top level, because a die reads its entries
-in list order, so the second copy of a page always sits higher. The README
-lists the others among the known issues. The verdicts of two copies in
-consecutive cycles (``c_same_seq_back_to_back`` in ``psb_resume_fetch``) were
-hit twice, by ``top-large_copy_adjacent``.
+Three cover properties of the resume walk were never hit. Two passing
+copies of one page never gave their verdicts in the same cycle
+(``c_page_verdicts_same_seq`` in ``psb_resume``), no stop met a wanted page
+whose full read was not yet commanded (``c_dropped_want``), and no seal copy
+arrived below a kept copy of the same page (``c_same_page_lower`` in
+``psb_resume_newest``). The last one cannot happen at the top level, because
+a die reads its entries in list order, so the second copy of a page always
+sits higher. A trailer verdict and a page verdict taken in the same cycle
+(``c_scan_and_fetch_verdicts``), never hit on the RTL of the walk, is hit
+now. The verdicts of two copies in consecutive cycles
+(``c_same_seq_back_to_back`` in ``psb_resume_fetch``) are hit by
+``top-large_copy_adjacent``.
+
+Of the eleven cover properties of read retry, four were never hit:
+
+* ``c_shifted_loses`` in ``psb_resume_fetch``: a copy stored at the default
+  level met a lower copy that passed only at a shifted level. In
+  ``top-retry_failed_program`` the shifted failed program's verdict comes
+  first and the retarget then replaces it (``c_shifted_replaced``, hit), so
+  the other order of the rule is not seen.
+* ``c_kept_replaced`` in ``psb_resume_seal``: a seal copy kept at a shifted
+  level replaced by a lower copy that passed at a shifted level in the
+  second round.
+* ``c_kept_level_used`` in ``psb_resume_walk``: in pass 2 a die moved on to
+  a later entry whose remembered level from pass 1 was not the default. The
+  tests of ``make test`` drift at most one entry per die where the level
+  matters.
+* ``c_two_fails`` in ``psb_resume_result``: two reads that failed every
+  attempt reported in one cycle.
+
+The README lists the unhit properties among the known issues. Lines 129 of
+``psb_resume_walk`` and 68 of ``psb_resume_seal`` are ``if ... return``
+lines of the level order, which Verilator does not record (see above).
 
 The uncovered code that is left shows where the top-level tests are thin:
 
@@ -146,9 +171,9 @@ The uncovered code that is left shows where the top-level tests are thin:
   planned in 1 KiB units, the write check keeps the bitmap length a
   multiple of 1 KiB and data, seal and tag pages always carry the full
   payload, so every job ends on a word boundary.
-* ``psb_pwrmon_health`` (line 161) and ``psb_regs`` (line 497) each have a
-  ``default`` item in a fully decoded case over a two-bit state with four
-  named values.
+* ``psb_pwrmon_health`` (line 161), ``psb_regs`` (line 506) and
+  ``psb_resume_seal`` (line 236) each have a ``default`` item in a fully
+  decoded case over a two-bit state with four named values.
 * In ``psb_seq``, the ``default`` item of the command case (line 448) is
   not reached, because ``psb_regs`` refuses a command code above
   ``CMD_RESUME``. No top-level test makes
@@ -156,28 +181,31 @@ The uncovered code that is left shows where the top-level tests are thin:
   pending checkpoint command (line 302), or wait in ``STEP_DRAIN_END`` for
   the previous checkpoint command to be taken (line 331).
 * ``psb_regs_cfg`` never takes the full-width arm of ``low_mask`` (line
-  128), because every field that calls it is narrower than 32 bits.
-  ``psb_regs_log`` (line 174) and ``psb_resume_result`` (line 41) have a
+  135), because every field that calls it is narrower than 32 bits.
+  ``psb_regs_log`` (line 174) and ``psb_resume_result`` (line 56) have a
   saturating arm in their 16-bit counters, and no top-level test counts up
   to 65,535.
-* The early returns of ``pool_value_ok`` in ``psb_regs`` (lines 167 and
-  168) and of ``pages_below`` in ``psb_resume_check`` (lines 103 and 104)
+* The early returns of ``pool_value_ok`` in ``psb_regs`` (lines 173 and
+  174) and of ``pages_below`` in ``psb_resume_check`` (lines 103 and 104)
   are counted as never taken, but they do run. Every block list write from
-  the testbench passes line 167, and in the merged data the body of each
+  the testbench passes line 173, and in the merged data the body of each
   function is entered more often than the ``else`` of its first ``if`` is
   taken (16,039,297 against 15,509,533 times for ``pool_value_ok``). These
-  are the only ``if ... return`` statements in the RTL, and Verilator
-  5.052 records no hit for any of them.
-* In ``psb_resume_check``, no top-level test reads a seal copy whose link
-  count is zero or above the number of chain links (line 344), or whose
-  links break the chain rules (line 347).
+  and the first lines of ``next_level`` in ``psb_resume_walk`` (line 129)
+  and ``psb_resume_seal`` (line 68) are the only ``if ... return``
+  statements in the RTL, and Verilator 5.052 records no hit for any of
+  them.
 * In ``psb_resume_scan``, no top-level test gives pass 1 a trailer that
-  decodes but fails its header check or is out of range (lines 324 and 325),
-  or ends pass 1 without a valid generation (lines 333 to 335). The clamp
-  of ``PAGES_PER_BLOCK`` to 512 pages (line 492) is not reached, because the
-  write check already refuses a larger value. In ``psb_resume_walk`` the
-  ``default`` item of the verdict state case (line 328) is not reached, since
-  the state has three named values that cycle in order.
+  decodes but fails its header check or is out of range (lines 412 and 413),
+  or ends pass 1 without a valid generation (lines 421 to 423 and the
+  ``else`` arm of line 607). The clamps of ``PAGES_PER_BLOCK`` to 512 pages
+  (line 564) and of ``RETRY_COUNT`` to 8 (line 576) are not reached, because
+  the write checks already refuse larger values. In ``psb_resume_walk`` the
+  ``default`` item of the verdict state case (line 419) is not reached,
+  since the state has three named values that cycle in order. In
+  ``psb_resume_seal`` no copy passed at a shifted level while a lower copy
+  was already kept (the ``else`` of line 205), since no test has two seal
+  copies that both pass only at shifted levels.
 * In ``psb_wcq``, no top-level test has the insert and the flush buffer
   holding a request at the same time, so the age order between them (lines
   291 to 296) is never set. The ``default`` item of the flush operation

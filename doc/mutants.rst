@@ -208,13 +208,12 @@ Results
 -------
 
 The figures come from the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the RTL of the resume walk across all dies, with two jobs on
-two cores, beside the tests of ``make test``. It took 1,331 s, of which
-1,061 s went to building the two top-level copies (the tests' own code
-unoptimized, ``TOP_TEST_OPT=0``) and running each row's test once with no
-row selected. All 34 rows that run were killed, m03 is equivalent and m28
-and m33 are waived. The same rows gave the same results in the earlier
-eight-job run beside a layout (862 s).
+``.ci/run`` on the RTL of read retry, with eight jobs, beside the tests of
+``make test``, two layouts and other runs. The stage took 717 s once the two
+top-level copies were built. All 44 rows that run were killed, m03 is
+equivalent and m28 and m33 are waived. On the RTL of the walk across all
+dies the 34 rows then in the table were killed in the same way, in 1,331 s
+on two cores.
 
 Row m04 raises a lane's seal wait whenever the lane has a word at its output.
 It survives ``top-dram_error``, which runs on the small build with one lane,

@@ -171,8 +171,8 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.6%, 19 of 23 cover properties hit | `make coverage` |
-| [Mutation check, 37 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 34 killed, m03 proved equivalent, 2 waived. Rows m35 to m44 were drawn over the resume walk and the read table | `mutants`, `mutant-m03-proof` (outside CI) |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.5%, 27 of 34 cover properties hit, on the RTL with read retry | `make coverage` |
+| [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 proved equivalent, 2 waived, on the RTL with read retry. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 475,880 cells, 126 of them macros, on the RTL with read retry | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +343.0 ps, on the RTL with read retry | `make synth` (outside CI) |
@@ -225,7 +225,7 @@ and each block's runs. Slacks are in picoseconds.
 | Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
-| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`), a trailer and a page verdict taken together (`c_scan_and_fetch_verdicts`), and a stop with a wanted page not yet commanded (`c_dropped_want`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
+| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`) and a stop with a wanted page not yet commanded (`c_dropped_want`); of read retry, a copy at the default level kept against a lower copy that passed only at a shifted level (`c_shifted_loses`, the order of verdicts opposite to that of `top-retry_failed_program`), a kept seal copy replaced in the second round (`c_kept_replaced`), a remembered level other than the default used by a later entry of a die in pass 2 (`c_kept_level_used`), and two failed reads reported in one cycle (`c_two_fails`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
