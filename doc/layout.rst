@@ -463,6 +463,20 @@ slack is positive, the worst being +14.1 ps of BC hold. Against the figures
 of global routing, WC setup has +8.3 ps and BC hold misses by 46.6 ps, which
 does not decide.
 
+Read retry adds ``psb_resume_seal`` and the walk's level RAM, and the block
+grows to 94,124 cells after synthesis. One layout was started with the same
+settings, on three threads with swap added to the machine. Clock tree
+synthesis found 1,131 endpoints short of hold and took 2,588 hold buffers,
+and global routing took 8 more, with no overflow. Against the figures of
+global routing, WC setup misses by 57.0 ps from ``i_rst_n`` to
+``o_msg_ready[0]`` and BC hold by 134.8 ps from ``i_stop`` to
+``o_read_drop``, both paths from an input straight to an output, which do
+not decide. The detailed router left 29,049 violations after its first
+pass, against 23,254 on the RTL of the walk, at a peak of 22.5 GB. Its
+second pass ran in swap beside the tests of ``.ci/run``, and the run was
+stopped after 98 minutes of detailed routing, so the block has no layout on
+this RTL yet. Its row in the README is that of the walk across all dies.
+
 psb_bchdec_syn
 ~~~~~~~~~~~~~~
 
