@@ -601,7 +601,9 @@ are the erased pages that end 16 of the drifted entries, read once in each
 pass. Each fails at its entry's shifted level and is then erased at the
 default level, so it counts in neither counter. 557 of the 2,191 level words
 are above the default level. The run took 817 s with the testbench built
-without coverage and other simulations beside it.
+without coverage and other simulations beside it. Run again once ``psb_top``
+gained the assertion of one read per die at the channel ports, on the
+coverage build of ``.ci/run``, it gave the same 5,220,940 cycles in 689 s.
 
 ``power-cut-drift`` agreed with the model at 300 of 300 trials, in 247 s on
 three simulator runs (trials 0 to 99, 100 to 199 and 200 to 299 on seeds 140,
