@@ -162,8 +162,8 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Repeat-dump chain to `MAX_PAGES`, large build](doc/results.rst#generations-and-repeat-dumps) | page table and manifest full, next repeat dump refused | resume returns generation 302 with 2,304 pages in 4.8 million cycles | `top-full_chain` |
 | [Resume walk across all dies](doc/interface.rst#walk) | every die that holds a walked entry has a read open at once in pass 1 when R is at least 8 x CHANNELS + 16 | 64 of 64 dies in the large build and 32 of 32 in the small one, at a read time of 2,000 cycles | `top-large_walk_parallel`, `top-small_walk_parallel` |
 | [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
-| [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,745 cycles (14.9 ms) at 40 cycles and 5,054,084 (15.8 ms) at 8,000, as the model predicts (seed 33) | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
-| [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
+| [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,745 cycles (14.9 ms) at 40 cycles and 5,054,084 (15.8 ms) at 8,000, as the model predicts (seed 33), on the walk across all dies before read retry | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
+| [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder, on the walk across all dies before read retry | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the RTL with read retry | `power-cut` |
 | [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 13 of 13 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die | `top-retry_levels` and twelve more |
 | [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
