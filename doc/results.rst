@@ -579,7 +579,11 @@ RESUME with retry on, and the result, the manifest, its level words and
 
 ``measure-resume-drift`` drifted 17 of the 66 scan list entries and matched
 the model. The undrifted figures are those of ``measure-resume-slc`` above,
-measured on the RTL before read retry.
+measured on the RTL before read retry. On the RTL with read retry, with
+retry off, ``measure-resume-slc`` gave 5,054,086 cycles and
+``measure-resume-fast`` 4,777,747, each 2 cycles more than before, with the
+same passes (pass 1 291,562 cycles at 8,000) and results as the model
+predicts.
 
 ========================= ================================ ==================================
 Figure                    Undrifted, 8,000 cycles          Quarter drifted, 8,000 cycles
@@ -645,6 +649,13 @@ current ``.ci/run`` had the machine to itself. The two-core run
 (``taskset -c 0,1``, ``CI_JOBS=2``) shared the machine with two layout runs
 and other builds on the remaining six cores. The release RTL's runs are given
 beside them.
+
+The clean-clone run on the RTL with read retry, with eight jobs, took
+34 min 9 s: lint and elab 81 s, test 1,692 s with the mutants (743 s) beside
+it, coverage 5 s and formal 98 s, 11,437 CPU seconds in its stages. It ran
+beside two single-core resume measurements, and a layout was being stopped
+in its first minutes, with the machine in swap. It is over the 30 minute
+target, and no quiet or two-core run was made on this RTL.
 
 =============== ============ ============ ============ ============
 Stage           Walk, eight  Walk, two    Release,     Release,
