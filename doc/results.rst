@@ -654,8 +654,11 @@ The clean-clone run on the RTL with read retry, with eight jobs, took
 34 min 9 s: lint and elab 81 s, test 1,692 s with the mutants (743 s) beside
 it, coverage 5 s and formal 98 s, 11,437 CPU seconds in its stages. It ran
 beside two single-core resume measurements, and a layout was being stopped
-in its first minutes, with the machine in swap. It is over the 30 minute
-target, and no quiet or two-core run was made on this RTL.
+in its first minutes, with the machine in swap. A second clean-clone run
+of the same RTL and testbench, with the machine to itself, took 28 min 51 s:
+lint and elab 22 s, test 1,471 s with the mutants (625 s) beside it,
+coverage 4 s and formal 100 s, 10,390 CPU seconds in its stages, with the
+same coverage and mutation results. No two-core run was made on this RTL.
 
 =============== ============ ============ ============ ============
 Stage           Walk, eight  Walk, two    Release,     Release,
