@@ -346,14 +346,50 @@ endtask
 // comes once some read has been commanded at level 5: at most CHANNELS + 1
 // read commands follow it, nothing is commanded after the stop, no
 // RETRY_FAIL is logged, and the RESUME after it matches the model.
+// After a stopped RESUME: RESUME_STOPPED logged and neither RETRY_FAIL
+// nor RESUME_DONE, and every recorded read commanded and answered before
+// the stop ended
+task automatic retry_stopped_checks(string label, output longint unsigned stopped_at);
+  walk_log_done(stopped_at);
+  stopped_at = 0;
+  foreach (resume_log[index]) begin
+    if (resume_log[index].code == EV_RESUME_STOPPED)
+      stopped_at = reset_end_cycle + resume_log[index].stamp;
+    if (resume_log[index].code == EV_RETRY_FAIL || resume_log[index].code == EV_RESUME_DONE)
+      tb_error($sformatf("%s: %s logged", label, entry_text(resume_log[index])));
+  end
+  if (stopped_at == 0) tb_error($sformatf("%s: no RESUME_STOPPED in the log", label));
+  foreach (walk_reads[index]) begin
+    if (walk_reads[index].command > stopped_at || walk_reads[index].status == 0 ||
+        walk_reads[index].status > stopped_at)
+      tb_error($sformatf("%s: %s commanded in cycle %0d, status %0d, stop ended in %0d", label,
+                         read_text(walk_reads[index].full, walk_reads[index].addr,
+                                   walk_reads[index].offset), walk_reads[index].command,
+                         walk_reads[index].status, stopped_at));
+  end
+endtask
+
+// Power returns after a stopped RESUME, and no beat or status of it comes
+task automatic retry_quiet_after_stop(string label);
+  longint unsigned beats;
+  longint unsigned statuses;
+  beats = walk_beats_taken;
+  statuses = walk_read_statuses;
+  u_pmic.power_up();
+  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
+  fault_seen = 0;
+  wait_cycles(2000);
+  if (walk_beats_taken != beats || walk_read_statuses != statuses)
+    tb_error($sformatf("%s: %0d beats and %0d statuses after the stop", label,
+                       walk_beats_taken - beats, walk_read_statuses - statuses));
+endtask
+
 task automatic test_retry_stop();
   model_dump dump;
   model_resume expected;
   scan_block_t dies[$];
   scan_block_t blocks[$];
   longint unsigned stopped_at;
-  longint unsigned beats;
-  longint unsigned statuses;
   int after;
   bit [31:0] value;
 
@@ -390,25 +426,9 @@ task automatic test_retry_stop();
   while (!fault_seen) @(posedge clk);
   walk_wait_end("stop in a retry", 400000);
   walk_record = 0;
-  walk_log_done(stopped_at);
-  stopped_at = 0;
-  foreach (resume_log[index]) begin
-    if (resume_log[index].code == EV_RESUME_STOPPED)
-      stopped_at = reset_end_cycle + resume_log[index].stamp;
-    if (resume_log[index].code == EV_RETRY_FAIL || resume_log[index].code == EV_RESUME_DONE)
-      tb_error($sformatf("stop in a retry: %s logged", entry_text(resume_log[index])));
-  end
-  if (stopped_at == 0) tb_error("stop in a retry: no RESUME_STOPPED in the log");
+  retry_stopped_checks("stop in a retry", stopped_at);
   after = 0;
-  foreach (walk_reads[index]) begin
-    if (walk_reads[index].command > fault_cycle) after++;
-    if (walk_reads[index].command > stopped_at || walk_reads[index].status == 0 ||
-        walk_reads[index].status > stopped_at)
-      tb_error($sformatf("stop in a retry: %s commanded in cycle %0d, status %0d, stop ended in %0d",
-                         read_text(walk_reads[index].full, walk_reads[index].addr,
-                                   walk_reads[index].offset), walk_reads[index].command,
-                         walk_reads[index].status, stopped_at));
-  end
+  foreach (walk_reads[index]) if (walk_reads[index].command > fault_cycle) after++;
   $display("stop in a retry: fault in cycle %0d, %0d reads, %0d commanded after the fault, stop ended in %0d",
            fault_cycle, walk_reads.size(), after, stopped_at);
   if (after > CHANNELS + 1)
@@ -418,15 +438,7 @@ task automatic test_retry_stop();
   if (value[1:0] != 2'd3) tb_error($sformatf("stop in a retry: RESUME_STATUS %h", value));
 
   // nothing of the stopped scan comes later
-  beats = walk_beats_taken;
-  statuses = walk_read_statuses;
-  u_pmic.power_up();
-  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
-  fault_seen = 0;
-  wait_cycles(2000);
-  if (walk_beats_taken != beats || walk_read_statuses != statuses)
-    tb_error($sformatf("stop in a retry: %0d beats and %0d statuses after the stop",
-                       walk_beats_taken - beats, walk_read_statuses - statuses));
+  retry_quiet_after_stop("stop in a retry");
   walk_resume(blocks, "RESUME after the stop", expected);
   retry_summary(expected, "RESUME after the stop");
   retry_expect(expected.result == 1 && expected.counter[RC_RECOVERED] >= CHANNELS,
@@ -443,8 +455,6 @@ task automatic test_retry_seal_stop();
   scan_block_t blocks[$];
   bit [26:0] seal;
   longint unsigned stopped_at;
-  longint unsigned beats;
-  longint unsigned statuses;
   bit [31:0] value;
 
   default_config();
@@ -487,27 +497,12 @@ task automatic test_retry_seal_stop();
   while (!fault_seen) @(posedge clk);
   walk_wait_end("stop in a seal retry", 400000);
   walk_record = 0;
-  walk_log_done(stopped_at);
-  stopped_at = 0;
-  foreach (resume_log[index]) begin
-    if (resume_log[index].code == EV_RESUME_STOPPED)
-      stopped_at = reset_end_cycle + resume_log[index].stamp;
-    if (resume_log[index].code == EV_RETRY_FAIL || resume_log[index].code == EV_RESUME_DONE)
-      tb_error($sformatf("stop in a seal retry: %s logged", entry_text(resume_log[index])));
-  end
-  if (stopped_at == 0) tb_error("stop in a seal retry: no RESUME_STOPPED in the log");
-  foreach (walk_reads[index]) begin
+  retry_stopped_checks("stop in a seal retry", stopped_at);
+  foreach (walk_reads[index])
     if (walk_reads[index].full && walk_reads[index].addr == seal &&
         walk_reads[index].offset == retry_offset[3])
       tb_error($sformatf("stop in a seal retry: seal read at level 3 in cycle %0d, fault in %0d",
                          walk_reads[index].command, fault_cycle));
-    if (walk_reads[index].command > stopped_at || walk_reads[index].status == 0 ||
-        walk_reads[index].status > stopped_at)
-      tb_error($sformatf("stop in a seal retry: %s commanded in cycle %0d, status %0d, stop ended in %0d",
-                         read_text(walk_reads[index].full, walk_reads[index].addr,
-                                   walk_reads[index].offset), walk_reads[index].command,
-                         walk_reads[index].status, stopped_at));
-  end
   $display("stop in a seal retry: fault in cycle %0d, %0d reads, stop ended in %0d", fault_cycle,
            walk_reads.size(), stopped_at);
   u_apb.read(REG_RESUME_STATUS, value);
@@ -515,15 +510,7 @@ task automatic test_retry_seal_stop();
 
   // nothing of the stopped check comes later, and the next RESUME uses the
   // copy at level 3
-  beats = walk_beats_taken;
-  statuses = walk_read_statuses;
-  u_pmic.power_up();
-  wait_status(STATUS_PWR_OK, STATUS_PWR_OK, 1000);
-  fault_seen = 0;
-  wait_cycles(2000);
-  if (walk_beats_taken != beats || walk_read_statuses != statuses)
-    tb_error($sformatf("stop in a seal retry: %0d beats and %0d statuses after the stop",
-                       walk_beats_taken - beats, walk_read_statuses - statuses));
+  retry_quiet_after_stop("stop in a seal retry");
   walk_resume(blocks, "RESUME after the seal stop", expected);
   retry_summary(expected, "RESUME after the seal stop");
   retry_expect(expected.result == 1 && expected.generation == 43 && expected.addr[dump.n] == seal &&

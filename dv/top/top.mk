@@ -499,9 +499,9 @@ measure-resume-small: $(TOP_BUILD)/small/Vtb_psb_top
 
 # Read retry: levels and their words, trailers, seal copies and pages
 # recovered or lost, retry off, a stop in a retry and one in the seal
-# check's retry, the registers, a
-# disturbed erased page, shifted failed programs, a heavily drifted scan,
-# torn pages on every die and two read times
+# check's retry, the registers, a disturbed erased page, shifted failed
+# programs, a heavily drifted scan, torn pages on every die and two read
+# times
 TOP_RETRY_TESTS := retry_levels retry_trailer retry_seal retry_exhaust retry_off retry_stop retry_seal_stop retry_regs \
 	retry_disturbed_erased retry_failed_program retry_read_times
 TOP_RETRY_LARGE_TESTS := retry_heavy retry_torn_pages
