@@ -89,4 +89,16 @@ package psb_resume_pkg;
     logic [LEVEL_W-1:0] level;
   } manifest_entry_t;
 
+  // Order of levels of one read: the start level, then level 0, then 1 to K
+  // without the start. A read's levels have run out once the next one is
+  // above K.
+  function automatic logic [LEVEL_W-1:0] next_level(logic [LEVEL_W-1:0] level,
+                                                    logic [LEVEL_W-1:0] start);
+    logic [LEVEL_W-1:0] step;
+    if (level == start && start != '0) return '0;
+    step = level + 1'b1;
+    if (step == start) step = step + 1'b1;
+    return step;
+  endfunction
+
 endpackage

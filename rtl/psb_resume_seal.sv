@@ -61,16 +61,6 @@ module psb_resume_seal
     S_END
   } state_e;
 
-  // same order of levels as the walk
-  function automatic logic [LEVEL_W-1:0] next_level(logic [LEVEL_W-1:0] level,
-                                                    logic [LEVEL_W-1:0] start);
-    logic [LEVEL_W-1:0] step;
-    if (level == start && start != '0) return '0;
-    step = level + 1'b1;
-    if (step == start) step = step + 1'b1;
-    return step;
-  endfunction
-
   // check
   state_e                      state_r;
   state_e                      state_nxt;

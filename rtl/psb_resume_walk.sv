@@ -121,17 +121,6 @@ module psb_resume_walk
     return RECORD_W'(32'(place[PLACE_W-1-:CHAN_W]) * DIES + 32'(place[DIE_W-1:0]));
   endfunction
 
-  // Order of levels: the start level, then level 0, then 1 to K without the
-  // start. A read's levels have run out once the next one is above K.
-  function automatic logic [LEVEL_W-1:0] next_level(logic [LEVEL_W-1:0] level,
-                                                    logic [LEVEL_W-1:0] start);
-    logic [LEVEL_W-1:0] step;
-    if (level == start && start != '0) return '0;
-    step = level + 1'b1;
-    if (step == start) step = step + 1'b1;
-    return step;
-  endfunction
-
   // sweep
   logic                              sweeping_r;
   logic           [LIST_COUNT_W-1:0] sweep_index_r;

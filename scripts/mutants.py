@@ -389,6 +389,11 @@ def locate(row, rtl):
 SELECT = "mutant_select"
 DECLARE = (f"  int unsigned {SELECT};  initial if (!$value$plusargs(\"mutant=%d\", "
            f"{SELECT})) {SELECT} = 0;")
+# A package has no initial block, so there the select is a package variable
+# whose initial value reads the plusarg.
+PACKAGE_DECLARE = ("  function automatic int unsigned mutant_plusarg(); int unsigned v; "
+                   "if (!$value$plusargs(\"mutant=%d\", v)) v = 0; return v; endfunction"
+                   f"  int unsigned {SELECT} = mutant_plusarg();")
 
 
 def closing(code, open_at):
@@ -489,8 +494,8 @@ def build_copy(rows, folder, source):
         taken.append((first, last, text))
         notes[row["id"]] = ("", "" if line == int(row["line"]) else f"line now {line}")
 
-    # the select is declared on the line that closes the port list, so that
-    # line numbers stay as in the design
+    # the select is declared on the line that closes the port list, or on the
+    # package line, so that line numbers stay as in the design
     listing = []
     for name, taken in spans.items():
         path = folder / "rtl" / name
@@ -501,9 +506,14 @@ def build_copy(rows, folder, source):
             for number in range(start, end):
                 lines[number] = ""
             listing.append(f"{name}:{start}: {text}")
-        module = next(n for n, text in enumerate(lines) if re.match(r"\s*module\b", text))
-        ports = next(n for n in range(module, len(lines)) if re.match(r"\s*\);\s*$", lines[n]))
-        lines[ports] = lines[ports].rstrip() + DECLARE
+        module = next((n for n, text in enumerate(lines) if re.match(r"\s*module\b", text)), None)
+        if module is None:
+            package = next(n for n, text in enumerate(lines) if re.match(r"\s*package\b", text))
+            lines[package] = lines[package].rstrip() + PACKAGE_DECLARE
+        else:
+            ports = next(n for n in range(module, len(lines))
+                         if re.match(r"\s*\);\s*$", lines[n]))
+            lines[ports] = lines[ports].rstrip() + DECLARE
         path.write_text("\n".join(lines) + "\n")
     (folder / "mutants.txt").write_text("\n".join(sorted(listing)) + "\n")
     return notes
