@@ -89,6 +89,16 @@ with seed 2037 (``--kind data --count 1``) in place of m38. The test of each
 new row was chosen by reading which test reaches its line, and the table was
 committed before any of them ran. The table now holds 47 rows.
 
+The order of levels, ``next_level()``, was then moved out of
+``psb_resume_walk.sv`` and ``psb_resume_seal.sv``, which held the same
+function each, into ``psb_resume_pkg.sv``. Rows m51 and m54 were followed to
+their unchanged lines there (lines 100 and 98). These are the same lines, not
+new draws, but a fault on them now reaches both the walk and the seal check.
+In a package the select is a package variable whose initial value reads the
+plusarg, since a package has no ``initial`` block. Both rows were run again
+on their tests (``scripts/mutants.py run --ids m51 m54``) and both are
+killed; m54 now dies on the walk's assertion rather than the seal check's.
+
 At the draw the test of a row is chosen by unit: the unit's own testbench
 for bchenc, bchdec and wcq, and otherwise the top-level test that exercises
 the unit most. Since a row only needs some test that kills it, each row now
@@ -278,10 +288,10 @@ m47   resume  psb_resume_seal.sv       186   control  top-retry_seal       kille
 m48   regs    psb_regs_cfg.sv          153   data     top-retry_regs       killed
 m49   resume  psb_resume_scan.sv       242   data     top-resume_stop      killed
 m50   resume  psb_resume_seal.sv       210   data     top-retry_seal       killed
-m51   resume  psb_resume_walk.sv       131   control  top-retry_levels     killed
+m51   resume  psb_resume_pkg.sv        100   control  top-retry_levels     killed
 m52   resume  psb_resume_seal.sv       240   control  top-retry_seal_stop  killed
 m53   resume  psb_resume_scan.sv       460   control  top-resume_fallback  killed
-m54   resume  psb_resume_seal.sv       68    control  top-retry_seal       killed
+m54   resume  psb_resume_pkg.sv        98    control  top-retry_seal       killed
 m55   resume  psb_resume_seal.sv       302   data     top-retry_seal       killed
 ===== ======= ======================== ===== ======== ==================== ===================
 
@@ -330,7 +340,7 @@ m50   top-retry_seal       a trailer read that the model's seal check does
 m51   top-retry_levels     ``a_levels_once`` in ``psb_resume_walk``
 m52   top-retry_seal_stop  ``a_no_request_when_stopping`` in ``psb_resume_scan``
 m53   top-resume_fallback  ``a_start_idle`` in ``psb_resume_seal``
-m54   top-retry_seal       ``a_levels_once`` in ``psb_resume_seal``
+m54   top-retry_seal       ``a_levels_once`` in ``psb_resume_walk``
 m55   top-retry_seal       ``a_seal_level`` in ``psb_resume_scan``
 ===== ==================== ===================================================
 
