@@ -871,6 +871,147 @@ task automatic test_retry_read_times();
   if (differ != 0) tb_error("the two read times give different results");
 endtask
 
+// Data page 32 lies at page 4 of channel 0's block and decodes only at
+// level 2. Its copy is page 0 of a block of channel 7 die 1, listed last,
+// and decodes at the default level. That die has nothing else to read, so
+// the copy's verdict comes long before that of page 32, and the page table
+// must keep the copy although it lies higher.
+task automatic test_retry_default_kept();
+  model_dump dump;
+  model_resume expected;
+  scan_block_t dies[$];
+  scan_block_t blocks[$];
+  scan_block_t list[$];
+  bit [26:0] shifted;
+  bit [26:0] copy;
+  longint unsigned copy_end;
+  longint unsigned shifted_start;
+
+  default_config();
+  erase_all();
+  spaced_table(3, -RETRY_STEP, -RETRY_STEP);
+  dump = walk_model_dump(55, 120);
+  walk_dies(CHANNELS, dies);
+  walk_preload(dump, dies, 400, 1, blocks);
+  shifted = walk_find(55, 32);
+  if (shifted != flash_addr(0, 0, 400, 4)) tb_fail("page 32 is not page 4 of channel 0's block");
+  copy = flash_addr(7, 1, 405, 0);
+  walk_copy(shifted, copy);
+  drift_to_level(shifted, 2, RETRY_NARROW);
+  list = blocks;
+  list.push_back('{7, 1, 405});
+  walk_restart(list);
+  walk_resume(list, "default kept", expected);
+  retry_summary(expected, "default kept");
+  retry_expect(expected.result == 1 && expected.addr[32] == copy && expected.level[32] == 0,
+               "the copy of page 32 at the default level");
+  check_read_back(expected, dump, "default kept");
+
+  // One decoder takes one full read at a time, so a full read whose last
+  // beat is in before the other's first beat also has the earlier verdict
+  copy_end = 0;
+  shifted_start = 0;
+  foreach (walk_reads[index]) begin
+    if (!walk_reads[index].full) continue;
+    if (walk_reads[index].addr == copy) copy_end = walk_reads[index].last_beat;
+    if (walk_reads[index].addr == shifted) shifted_start = walk_reads[index].first_beat;
+  end
+  $display("default kept: the copy's last beat in cycle %0d, page 32's first beat in cycle %0d",
+           copy_end, shifted_start);
+  retry_expect(WALK_DECODERS == 1 && copy_end != 0 && copy_end < shifted_start,
+               "the copy read in full before page 32");
+endtask
+
+// Two seal copies that pass only at shifted levels. The seal's trailer
+// decodes at levels 2 and 3 and its chunks at level 3 only, so the first
+// round fails it at level 2. A copy in a block listed last passes at level
+// 1 and is kept. The second round then passes the seal at level 3, and the
+// seal, the lower of the two, replaces the kept copy.
+task automatic test_retry_seal_replaced();
+  model_dump dump;
+  model_resume expected;
+  scan_block_t dies[$];
+  scan_block_t blocks[$];
+  scan_block_t list[$];
+  bit [26:0] seal;
+  bit [26:0] copy;
+
+  default_config();
+  erase_all();
+  spaced_table(3, -RETRY_STEP, -RETRY_STEP);
+  dump = walk_model_dump(56, 60);
+  walk_dies(CHANNELS, dies);
+  walk_preload(dump, dies, 410, 1, blocks);
+  seal = walk_find(56, dump.n);
+  copy = flash_addr(6, 2, 415, 0);
+  walk_copy(seal, copy);
+  store.set_drift(seal, -20, 4, -4);
+  drift_to_level(copy, 1, RETRY_NARROW);
+  list = blocks;
+  list.push_back('{6, 2, 415});
+  walk_restart(list);
+  walk_resume(list, "seal replaced", expected);
+  retry_summary(expected, "seal replaced");
+  retry_expect(expected.result == 1 && !expected.fell_back && expected.addr[dump.n] == seal &&
+               expected.level[dump.n] == 3 && expected.seal_copies == 2,
+               "the seal used at level 3 after its copy");
+  retry_expect(expected.walks[1].kind == WALK_SEAL && expected.walks[1].total == 5 &&
+               expected.counter[RC_SEAL_BAD] == 0,
+               "the seal, its copy, then the seal at levels 0, 1 and 3");
+endtask
+
+// Two dies with three blocks each, in blocks of eight pages, every block
+// drifted as a whole to its own level: 2, 3 and 4 in list order. Pass 2
+// starts each later block at the level that pass 1 left it with, so page
+// 0 of the second and third block takes one attempt there.
+task automatic test_retry_drifted_entries();
+  model_dump dump;
+  model_resume expected;
+  scan_block_t dies[$];
+  scan_block_t blocks[$];
+  model_walk pass2;
+
+  default_config();
+  erase_all();
+  pages_per_block = 8;
+  spaced_table(4, -RETRY_STEP, -RETRY_STEP);
+  dump = walk_model_dump(57, 120);
+  walk_dies(2, dies);
+  walk_preload(dump, dies, 420, 3, blocks);
+  if (blocks.size() != 6) tb_fail($sformatf("%0d blocks, 6 expected", blocks.size()));
+  foreach (blocks[index]) begin
+    if (block_pages(blocks[index]) == 0)
+      tb_fail($sformatf("block %0d of channel %0d is empty", blocks[index].block,
+                        blocks[index].chan));
+    drift_block(blocks[index], 2 + index % 3, 0, RETRY_NARROW);
+  end
+  walk_restart(blocks);
+  walk_resume(blocks, "drifted entries", expected);
+  retry_summary(expected, "drifted entries");
+  retry_expect(expected.result == 1 && !expected.fell_back, "a valid dump of generation 57");
+
+  // the model's pass 2 reads page 0 of each later block once, at its level
+  pass2 = expected.walks[expected.walks.size()-1];
+  retry_expect(pass2.kind == WALK_PASS2, "a pass 2 of generation 57");
+  foreach (blocks[index]) begin
+    bit [26:0] first;
+    int attempts;
+    bit [OFFSET_W-1:0] offset;
+    if (index % 3 == 0) continue;
+    offset = 0;
+    first = flash_addr(blocks[index].chan, blocks[index].die, blocks[index].block, 0);
+    attempts = 0;
+    foreach (pass2.reads[place])
+      foreach (pass2.reads[place][read])
+        if (!pass2.reads[place][read].full && pass2.reads[place][read].addr == first) begin
+          if (attempts == 0) offset = pass2.reads[place][read].offset;
+          attempts++;
+        end
+    retry_expect(attempts == 1 && offset == retry_offset[2+index%3],
+                 $sformatf("pass 2 reading %s once at level %0d", addr_text(first), 2 + index % 3));
+  end
+endtask
+
 // Retry on for a power-cut trial, with two blocks of the scan list in
 // three drifted around levels 2 to 4 and a spread of one level
 function automatic void drift_cut_blocks(scan_block_t list[$]);

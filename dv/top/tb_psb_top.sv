@@ -734,6 +734,9 @@ module tb_psb_top;
       "retry_heavy",
       "retry_torn_pages",
       "retry_read_times",
+      "retry_default_kept",
+      "retry_seal_replaced",
+      "retry_drifted_entries",
       "measure_resume_drift"
   };
 
@@ -882,6 +885,9 @@ module tb_psb_top;
   `PSB_TEST(retry_heavy)
   `PSB_TEST(retry_torn_pages)
   `PSB_TEST(retry_read_times)
+  `PSB_TEST(retry_default_kept)
+  `PSB_TEST(retry_seal_replaced)
+  `PSB_TEST(retry_drifted_entries)
   `PSB_TEST(measure_resume_drift)
 
 endmodule

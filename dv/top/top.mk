@@ -500,10 +500,12 @@ measure-resume-small: $(TOP_BUILD)/small/Vtb_psb_top
 # Read retry: levels and their words, trailers, seal copies and pages
 # recovered or lost, retry off, a stop in a retry and one in the seal
 # check's retry, the registers, a disturbed erased page, shifted failed
-# programs, a heavily drifted scan, torn pages on every die and two read
-# times
+# programs, a heavily drifted scan, torn pages on every die, two read
+# times, a default-level copy kept against a lower shifted one, a kept seal
+# copy replaced in the second round, and dies with several drifted blocks
 TOP_RETRY_TESTS := retry_levels retry_trailer retry_seal retry_exhaust retry_off retry_stop retry_seal_stop retry_regs \
-	retry_disturbed_erased retry_failed_program retry_read_times
+	retry_disturbed_erased retry_failed_program retry_read_times retry_default_kept retry_seal_replaced \
+	retry_drifted_entries
 TOP_RETRY_LARGE_TESTS := retry_heavy retry_torn_pages
 TOP_TESTS += $(addprefix top-,$(TOP_RETRY_TESTS) $(TOP_RETRY_LARGE_TESTS))
 .PHONY: $(addprefix top-,$(TOP_RETRY_TESTS) $(TOP_RETRY_LARGE_TESTS))
@@ -546,6 +548,15 @@ top-retry_heavy: $(TOP_BUILD)/large/Vtb_psb_top
 
 top-retry_torn_pages: $(TOP_BUILD)/large/Vtb_psb_top
 	$(call top_run,retry_torn_pages,large,112,+timeout=20000000)
+
+top-retry_default_kept: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_default_kept,small,114,+timeout=3000000)
+
+top-retry_seal_replaced: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_seal_replaced,small,115,+timeout=3000000)
+
+top-retry_drifted_entries: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,retry_drifted_entries,small,116,+timeout=3000000)
 
 # The full-size dump resumed at 8,000 cycles with a quarter of its blocks
 # drifted, and power cuts resumed with retry on and drifted blocks
