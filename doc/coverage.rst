@@ -122,22 +122,34 @@ now. The verdicts of two copies in consecutive cycles
 (``c_same_seq_back_to_back`` in ``psb_resume_fetch``) are hit by
 ``top-large_copy_adjacent``.
 
-Of the eleven cover properties of read retry, four were never hit:
+Of the eleven cover properties of read retry, four were never hit on that
+run. Three of them are hit by tests added after it, each counted in the
+coverage file of its own run:
 
-* ``c_shifted_loses`` in ``psb_resume_fetch``: a copy stored at the default
-  level met a lower copy that passed only at a shifted level. In
-  ``top-retry_failed_program`` the shifted failed program's verdict comes
-  first and the retarget then replaces it (``c_shifted_replaced``, hit), so
-  the other order of the rule is not seen.
-* ``c_kept_replaced`` in ``psb_resume_seal``: a seal copy kept at a shifted
-  level replaced by a lower copy that passed at a shifted level in the
-  second round.
-* ``c_kept_level_used`` in ``psb_resume_walk``: in pass 2 a die moved on to
-  a later entry whose remembered level from pass 1 was not the default. The
-  tests of ``make test`` drift at most one entry per die where the level
-  matters.
-* ``c_two_fails`` in ``psb_resume_result``: two reads that failed every
-  attempt reported in one cycle.
+* ``c_shifted_loses`` in ``psb_resume_fetch``, by
+  ``top-retry_default_kept``. A copy decoded at the default level gives its
+  verdict first, and a lower copy that passed only at a shifted level then
+  loses to it. ``top-retry_failed_program`` has the other order, in which
+  the retarget replaces the shifted copy (``c_shifted_replaced``).
+* ``c_kept_replaced`` in ``psb_resume_seal``, by
+  ``top-retry_seal_replaced``. A seal copy kept at a shifted level in the
+  first round is replaced by a lower copy that passes at a shifted level in
+  the second round.
+* ``c_kept_level_used`` in ``psb_resume_walk``, by
+  ``top-retry_drifted_entries``. In pass 2 a die moves on to a later entry
+  whose remembered level from pass 1 is not the default.
+
+``c_two_fails`` in ``psb_resume_result`` is still never hit. The result
+block takes failed trailer reads on one input and failed page reads on the
+other, so the property needs a trailer read and a page read that both fail
+every attempt to give their verdicts in the same cycle. On the small build
+both reads go through its one decoder, whose codewords leave in the order
+they went in. A sweep of the read time of the trailer's channel over 61
+values from 7,382 to 8,072 cycles, with the page's channel at 40, put the
+page's verdict between 689 cycles before and 6,210 cycles after the
+trailer's, and never in the same cycle. A test on the large build, with the two reads on
+different decoders and read times that line them up, is still to be
+written.
 
 The README lists the unhit properties among the known issues. Lines 129 of
 ``psb_resume_walk`` and 68 of ``psb_resume_seal`` are ``if ... return``

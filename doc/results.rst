@@ -507,7 +507,7 @@ blocks in three drifted, of which 298 must agree with the model. Both run
 outside ``make test``, and ``power-cut`` keeps retry off.
 
 The retry tests of ``make test`` gave the following, each on its own seed
-(101 to 113). Reads retried and recovered are the model's counts. The
+(101 to 116). Reads retried and recovered are the model's counts. The
 design's ``RESUME_RETRIED`` and ``RESUME_RECOVERED`` matched them in every
 RESUME with retry on, and the result, the manifest, its level words and
 ``RETRY_FAIL`` matched in every RESUME.
@@ -576,6 +576,20 @@ RESUME with retry on, and the result, the manifest, its level words and
      - fall-back, one ``RETRY_FAIL`` on the first entry's torn trailer
      - 128, 0
      - ``top-retry_torn_pages``
+   * - A copy at the default level whose verdict comes before that of a
+       lower copy decoded only at level 2
+     - valid, the copy at the default level in the manifest
+     - 1, 1
+     - ``top-retry_default_kept``
+   * - Two seal copies passing only at shifted levels, the lower of them
+       in round 2
+     - used at level 3 in place of the copy kept in round 1
+     - 3, 3
+     - ``top-retry_seal_replaced``
+   * - Two dies with three blocks each, drifted to levels 2, 3 and 4
+     - valid, pass 2 starting each later block at its level
+     - 6, 6
+     - ``top-retry_drifted_entries``
 
 ``measure-resume-drift`` drifted 17 of the 66 scan list entries and matched
 the model. The undrifted figures are those of ``measure-resume-slc`` above,

@@ -165,7 +165,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,747 cycles (14.9 ms) at 40 cycles and 5,054,086 (15.8 ms) at 8,000 with retry off, as the model predicts (seed 33), on the RTL with read retry; 2 cycles more each than before read retry | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
 | [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder, on the walk across all dies before read retry | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the RTL with read retry | `power-cut` |
-| [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 13 of 13 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die | `top-retry_levels` and twelve more |
+| [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 13 of 13 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die. Three added later pass on their own runs: a default-level copy kept against a lower shifted one whose verdict comes later, a kept seal copy replaced in the second round, dies with several drifted blocks | `top-retry_levels` and fifteen more |
 | [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
 | [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed | `power-cut-drift` (outside `make test`) |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
@@ -228,7 +228,7 @@ and each block's runs. Slacks are in picoseconds.
 | Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
-| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`) and a stop with a wanted page not yet commanded (`c_dropped_want`); of read retry, a copy at the default level kept against a lower copy that passed only at a shifted level (`c_shifted_loses`, the order of verdicts opposite to that of `top-retry_failed_program`), a kept seal copy replaced in the second round (`c_kept_replaced`), a remembered level other than the default used by a later entry of a die in pass 2 (`c_kept_level_used`), and two failed reads reported in one cycle (`c_two_fails`). `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
+| Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`) and a stop with a wanted page not yet commanded (`c_dropped_want`); of read retry, a failed trailer read and a failed page read reported in one cycle (`c_two_fails`), which no read time of a sweep on the small build's one decoder gave, and which no large-build test lines up yet. The other three retry properties once listed here are hit by `top-retry_default_kept`, `top-retry_seal_replaced` and `top-retry_drifted_entries`. `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
 | RESUME with power not qualified good (review case 71) | accepted, as in the release, so a scan started after a stop runs to its end without a fault to stop it |
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
