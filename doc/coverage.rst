@@ -147,13 +147,13 @@ both reads go through its one decoder, whose codewords leave in the order
 they went in. A sweep of the read time of the trailer's channel over 61
 values from 7,382 to 8,072 cycles, with the page's channel at 40, put the
 page's verdict between 689 cycles before and 6,210 cycles after the
-trailer's, and never in the same cycle. A test on the large build, with the two reads on
-different decoders and read times that line them up, is still to be
-written.
+trailer's, and never in the same cycle. A test on the large build, with the
+two reads on different decoders and read times that line them up, is still
+to be written.
 
-The README lists the unhit properties among the known issues. Lines 129 of
-``psb_resume_walk`` and 68 of ``psb_resume_seal`` are ``if ... return``
-lines of the level order, which Verilator does not record (see above).
+The README lists the unhit properties among the known issues. Line 98 of
+``psb_resume_pkg`` is the ``if ... return`` line of the level order, which
+Verilator does not record (see above).
 
 The uncovered code that is left shows where the top-level tests are thin:
 
@@ -203,10 +203,9 @@ The uncovered code that is left shows where the top-level tests are thin:
   the testbench passes line 173, and in the merged data the body of each
   function is entered more often than the ``else`` of its first ``if`` is
   taken (16,039,297 against 15,509,533 times for ``pool_value_ok``). These
-  and the first lines of ``next_level`` in ``psb_resume_walk`` (line 129)
-  and ``psb_resume_seal`` (line 68) are the only ``if ... return``
-  statements in the RTL, and Verilator 5.052 records no hit for any of
-  them.
+  and the first line of ``next_level`` in ``psb_resume_pkg`` (line 98)
+  are the only ``if ... return`` statements in the RTL, and Verilator
+  5.052 records no hit for any of them.
 * In ``psb_resume_scan``, no top-level test gives pass 1 a trailer that
   decodes but fails its header check or is out of range (lines 412 and 413),
   or ends pass 1 without a valid generation (lines 421 to 423 and the
