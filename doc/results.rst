@@ -672,7 +672,17 @@ in its first minutes, with the machine in swap. A second clean-clone run
 of the same RTL and testbench, with the machine to itself, took 28 min 51 s:
 lint and elab 22 s, test 1,471 s with the mutants (625 s) beside it,
 coverage 4 s and formal 100 s, 10,390 CPU seconds in its stages, with the
-same coverage and mutation results. No two-core run was made on this RTL.
+same coverage and mutation results.
+
+The two-core run on the RTL with read retry (``taskset -c 0,1``,
+``CI_JOBS=2``) took 90 min 52 s, 52 s over its target: lint and elab 103 s,
+test 5,195 s with the mutants (1,790 s) beside it, coverage 5 s and formal
+147 s, 10,624 CPU seconds in its stages. It passed every stage (lines 99.4%,
+branches 98.6%, 44 rows killed, m03 equivalent, 2 waived). It ran beside the
+detailed router of the ``psb_resume`` layout, which held about 23 GB with
+the machine 10 to 15 GB into swap, and beside the builds of three new tests.
+That run was on the tree before those three tests (98 test targets). No
+two-core run has been made with the machine to itself.
 
 =============== ============ ============ ============ ============
 Stage           Walk, eight  Walk, two    Release,     Release,

@@ -178,7 +178,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +343.0 ps, on the RTL with read retry | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles, on the netlist of the RTL with read retry | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 28 min 51 s on eight cores on the RTL with read retry, with the machine to itself (34 min 9 s beside two resume measurements). No two-core run on this RTL. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 28 min 51 s on eight cores on the RTL with read retry, with the machine to itself (34 min 9 s beside two resume measurements). 90 min 52 s on two cores, beside a layout in swap, 52 s over the target. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
 
 ## Layout
 
@@ -224,7 +224,7 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layouts of the flash queue with read retry | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command. Their rows are those of the walk across all dies |
 | Layout of `psb_resume` with read retry | not finished. The one run on this RTL (94,124 cells after synthesis) passed clock tree synthesis and global routing with no overflow, but its detailed router left 29,049 violations after the first pass and was stopped in the second, which ran in swap beside other runs. The row in the layout table is that of the walk across all dies (`doc/layout.rst`) |
-| CI time with read retry | 28 min 51 s on eight cores with the machine to itself, 69 s inside the 30 minute target, with 98 test targets against 85 before. No two-core run was made on this RTL; the last one, before read retry, took 69 min 38 s (`doc/results.rst`) |
+| CI time with read retry | 28 min 51 s on eight cores with the machine to itself, 69 s inside the 30 minute target, with 98 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. Three retry tests added since (about 10 s each) were not in either run (`doc/results.rst`) |
 | Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
