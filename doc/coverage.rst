@@ -91,22 +91,26 @@ Result
 ------
 
 The figures come from the ``make coverage`` stage of a clean-clone
-``.ci/run`` on the RTL of read retry, with an empty HOME and eight jobs,
-beside two layouts and other runs. Its formal stage failed, because the read
-table proof did not yet know the request's offset field; the stages before
-it, which give these figures, passed. The RTL of the walk across all dies
-gave lines 99.3% (4,148 of 4,176), branches 98.6% (1,402 of 1,422) and 19 of
-23 cover properties.
+``.ci/run`` on two cores, on the RTL of read retry with the level order in
+``psb_resume_pkg`` and before the three retry tests added last. An earlier
+eight-core run, with ``next_level`` written out in the walk and in the seal
+check, gave lines 99.3% (4,404 of 4,433) and branches 98.5% (1,469 of
+1,492). The RTL of the walk across all dies gave lines 99.3% (4,148 of
+4,176), branches 98.6% (1,402 of 1,422) and 19 of 23 cover properties.
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.3%    4,404 of 4,433
-Branches     at least 90%   98.5%    1,469 of 1,492
+Lines        at least 90%   99.4%    4,394 of 4,421
+Branches     at least 90%   98.6%    1,463 of 1,484
 Cover props  listed only    27 of 34 see below
 ============ ============== ======== ===========
 
-``make coverage`` merged 100 simulator runs of 98 test targets in 4 s, and
+The three tests added since hit three more cover properties on their own
+runs (listed below), which makes 30 of 34. They were not part of the run
+that gave the table.
+
+``make coverage`` merged 100 simulator runs of 98 test targets in 5 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 Three cover properties of the resume walk were never hit. Two passing

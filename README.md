@@ -171,7 +171,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.3%, branches 98.5%, 27 of 34 cover properties hit, on the RTL with read retry | `make coverage` |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 27 of 34 cover properties hit, on the RTL with read retry; three tests added since hit three more on their own runs | `make coverage` |
 | [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 proved equivalent, 2 waived, on the RTL with read retry. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 475,880 cells, 126 of them macros, on the RTL with read retry | `make synth` (outside CI) |
