@@ -464,18 +464,28 @@ of global routing, WC setup has +8.3 ps and BC hold misses by 46.6 ps, which
 does not decide.
 
 Read retry adds ``psb_resume_seal`` and the walk's level RAM, and the block
-grows to 94,124 cells after synthesis. One layout was started with the same
-settings, on three threads with swap added to the machine. Clock tree
-synthesis found 1,131 endpoints short of hold and took 2,588 hold buffers,
-and global routing took 8 more, with no overflow. Against the figures of
-global routing, WC setup misses by 57.0 ps from ``i_rst_n`` to
-``o_msg_ready[0]`` and BC hold by 134.8 ps from ``i_stop`` to
-``o_read_drop``, both paths from an input straight to an output, which do
-not decide. The detailed router left 29,049 violations after its first
-pass, against 23,254 on the RTL of the walk, at a peak of 22.5 GB. Its
-second pass ran in swap beside the tests of ``.ci/run``, and the run was
-stopped after 98 minutes of detailed routing, so the block has no layout on
-this RTL yet. Its row in the README is that of the walk across all dies.
+grows to 94,124 cells after synthesis. We lay it out with the same settings,
+on three threads with swap added to the machine. Clock tree synthesis found
+1,131 endpoints short of hold and took 2,588 hold buffers, and global routing
+took 8 more, with no overflow. Against the figures of global routing, WC
+setup misses by 57.0 ps from ``i_rst_n`` to ``o_msg_ready[0]`` and BC hold
+by 134.8 ps from ``i_stop`` to ``o_read_drop``, both paths from an input
+straight to an output, which do not decide. The first run's detailed router
+left 29,049 violations after its first pass at a peak of 22.5 GB, ran its
+second pass in swap beside the tests of ``.ci/run``, and was stopped after
+98 minutes.
+
+The second run went on from that run's global routing. The level order had
+since moved into ``psb_resume_pkg``, and the flow's synthesis of that RTL
+gave the same netlist as the first run's, apart from the source line
+attributes. The detailed router, beside a two-core ``.ci/run`` and test
+builds, went from 29,049 violations after the first pass to 4,170, 3,104, 96,
+6 and then none, in 2 hours 43 minutes at a peak of 22.9 GB. The block
+passes, with 22 macros and 42% utilization on 66,278 µm² of core. At its own
+routed tree (155.1 to 289.2 ps at BC, 228.2 to 462.6 ps at WC) every slack
+is positive, the worst being +2.7 ps of BC hold. Against the figures of
+global routing, WC setup has +26.4 ps and BC hold misses by 28.4 ps from
+``u_scan.u_walk.first_block_r`` to ``die_block_r``, which does not decide.
 
 psb_bchdec_syn
 ~~~~~~~~~~~~~~

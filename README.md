@@ -206,7 +206,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass, also on the walk across all dies |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed, on the walk across all dies: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies |
-| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | not read off this run | 83,083 | 17 | 54,609 | 41% | +8.3 | +63.7 | +175.1 | -46.6 | +14.1 | 0 | 0 | pass, on the walk across all dies |
+| `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 98,660 | 94,124 | 22 | 66,278 | 42% | +26.4 | +55.2 | +171.6 | -28.4 | +2.7 | 0 | 0 | pass, with read retry |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 | 19,037 | 2 | 7,948 | 44% | +287.7 | +31.5 | +641.5 | +15.7 | +25.5 | 0 | 0 | pass, with read retry |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | pass |
@@ -223,9 +223,8 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layouts of the flash queue with read retry | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command. Their rows are those of the walk across all dies |
-| Layout of `psb_resume` with read retry | not finished. The one run on this RTL (94,124 cells after synthesis) passed clock tree synthesis and global routing with no overflow, but its detailed router left 29,049 violations after the first pass and was stopped in the second, which ran in swap beside other runs. The row in the layout table is that of the walk across all dies (`doc/layout.rst`) |
 | CI time with read retry | 28 min 51 s on eight cores with the machine to itself, 69 s inside the 30 minute target, with 98 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. Three retry tests added since (about 10 s each) were not in either run (`doc/results.rst`) |
-| Memory of the `psb_resume` layout | its detailed router peaked at 23 GB and was killed at 24.3 GB on six threads, so it routes only with swap added to the machine (`doc/layout.rst`) |
+| Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
 | Cover properties of the resume never hit | two copies of one page with verdicts in the same cycle (`c_page_verdicts_same_seq`) and a stop with a wanted page not yet commanded (`c_dropped_want`); of read retry, a failed trailer read and a failed page read reported in one cycle (`c_two_fails`), which no read time of a sweep on the small build's one decoder gave, and which no large-build test lines up yet. The other three retry properties once listed here are hit by `top-retry_default_kept`, `top-retry_seal_replaced` and `top-retry_drifted_entries`. `c_same_page_lower` cannot happen at the top level (`doc/coverage.rst`) |
