@@ -106,9 +106,8 @@ Branches     at least 90%   98.6%    1,463 of 1,484
 Cover props  listed only    27 of 34 see below
 ============ ============== ======== ===========
 
-The three tests added since hit three more cover properties on their own
-runs (listed below), which makes 30 of 34. They were not part of the run
-that gave the table.
+A later eight-core run with the three tests added last gave the same line
+and branch figures and 30 of 34 cover properties, the three below now hit.
 
 ``make coverage`` merged 100 simulator runs of 98 test targets in 5 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.

@@ -684,6 +684,12 @@ the machine 10 to 15 GB into swap, and beside the builds of three new tests.
 That run was on the tree before those three tests (98 test targets). No
 two-core run has been made with the machine to itself.
 
+A clean-clone run of the tree with those tests (101 test targets), with eight
+jobs and the machine to itself, took 29 min 16 s: lint and elab 26 s, test
+1,521 s with the mutants (610 s) beside it, coverage 3 s and formal 96 s,
+10,741 CPU seconds in its stages. Every stage passed, with 30 of 34 cover
+properties hit.
+
 =============== ============ ============ ============ ============
 Stage           Walk, eight  Walk, two    Release,     Release,
                 cores        cores        two cores    eight cores

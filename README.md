@@ -171,14 +171,14 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 27 of 34 cover properties hit, on the RTL with read retry; three tests added since hit three more on their own runs | `make coverage` |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the RTL with read retry | `make coverage` |
 | [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 proved equivalent, 2 waived, on the RTL with read retry. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 475,880 cells, 126 of them macros, on the RTL with read retry | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +343.0 ps, on the RTL with read retry | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles, on the netlist of the RTL with read retry | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 28 min 51 s on eight cores on the RTL with read retry, with the machine to itself (34 min 9 s beside two resume measurements). 90 min 52 s on two cores, beside a layout in swap, 52 s over the target. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 29 min 16 s on eight cores on the RTL with read retry and its 101 test targets, with the machine to itself (28 min 51 s with 98 targets). 90 min 52 s on two cores, beside a layout in swap, 52 s over the target. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
 
 ## Layout
 
@@ -223,7 +223,7 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layouts of the flash queue with read retry | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command. Their rows are those of the walk across all dies |
-| CI time with read retry | 28 min 51 s on eight cores with the machine to itself, 69 s inside the 30 minute target, with 98 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. Three retry tests added since (about 10 s each) were not in either run (`doc/results.rst`) |
+| CI time with read retry | 29 min 16 s on eight cores with the machine to itself, 44 s inside the 30 minute target, with 101 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. That run did not have the three retry tests added last (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
