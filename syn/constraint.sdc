@@ -52,14 +52,16 @@ if {[current_design] eq "psb_top_large"} {
   set_input_delay -max [expr {0.50 * $clk_period}] -clock core_clock $apb_in
   set_input_delay -min 30 -clock core_clock $apb_in
 
-  # The power-good comparators switch with no relation to i_clk. Each line goes
-  # straight into the first flop of a two-flop synchronizer (psb_pwrmon's
-  # psb_sync), and any route delay only moves the first sample by a cycle,
-  # which the fault window already allows for. So these lines are not timed,
-  # and the delays below only keep every port constrained.
+  # The power-good comparators switch with no relation to i_clk. Each line
+  # goes straight into the first flop of a two-flop synchronizer (psb_pwrmon's
+  # psb_sync) and reaches no other flop. The qualification latency has one
+  # cycle to spare counted from that flop, and the route from the pin may
+  # use it, so the route is held to one period with the clock tree left out.
+  # Hold has no meaning for an asynchronous line.
   set_input_delay -max 0 -clock core_clock $async_in
   set_input_delay -min 0 -clock core_clock $async_in
-  set_false_path -from $async_in
+  set_max_delay $clk_period -ignore_clock_latency -from $async_in -to [all_registers -data_pins]
+  set_false_path -hold -from $async_in
 
   # Outputs go to flops in the neighbouring blocks. Their input logic and setup
   # take up to 40% of the cycle. The receiving flop needs our output to hold for
@@ -130,11 +132,12 @@ if {[current_design] eq "psb_top_large"} {
   set_output_delay -max [expr {0.40 * $clk_period}] -clock unit_capture_clock [all_outputs]
   set_output_delay -min -30 -clock unit_capture_clock [all_outputs]
 
-  # The power-good lines of psb_pwrmon go straight into its synchronizer, as
-  # explained above for the top.
+  # The power-good lines of psb_pwrmon go straight into its synchronizer,
+  # and get the same bound as at the top.
   if {[llength $async_in] > 0} {
     set_input_delay -max 0 -clock core_clock $async_in
     set_input_delay -min 0 -clock core_clock $async_in
-    set_false_path -from $async_in
+    set_max_delay $clk_period -ignore_clock_latency -from $async_in -to [all_registers -data_pins]
+    set_false_path -hold -from $async_in
   }
 }

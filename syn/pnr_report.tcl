@@ -20,6 +20,16 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_pnr_hold_$corner.rpt
 }
 
+# the bounded route of the power-good lines, where the block has them
+set pwr_good [get_ports -quiet i_pwr_good*]
+if {[llength $pwr_good] > 0} {
+  foreach corner $::env(CORNERS) {
+    report_checks -path_delay max -from $pwr_good -scenes [sta::find_scene $corner] \
+      -group_path_count 2 -endpoint_path_count 1 -digits 1 \
+      > $::env(REPORTS_DIR)/6_pnr_pwr_good_$corner.rpt
+  }
+}
+
 # Signal nets with two or more pins and no wire are unrouted.
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

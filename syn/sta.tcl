@@ -23,6 +23,10 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
   -format summary -digits 1
 report_checks -path_delay max -from [all_inputs] -format summary -digits 1
 report_checks -path_delay max -to [all_outputs] -format summary -digits 1
+set pwr_good [get_ports -quiet i_pwr_good*]
+if {[llength $pwr_good] > 0} {
+  report_checks -path_delay max -from $pwr_good -format summary -digits 1
+}
 
 # Worst path through each of the resume page reads, the resume walk, fq's
 # read table, the repeat-dump chains and the tag stream. Small units are
