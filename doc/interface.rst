@@ -30,8 +30,10 @@ Clock and reset
 
 There is one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. All inputs are synchronous to ``i_clk`` except the power-good
-lines. While ``i_rst_n`` is low every valid and ready output is low and
-``o_pready`` is low. After reset, wcq clears its entry table in a sweep of
+lines. In every cycle in which ``i_rst_n`` is low, the first one included,
+every valid and ready output is low, and so are ``o_pready``, the request
+outputs ``o_shed_req`` and ``o_quiesce_req``, ``o_cap_load`` and ``o_irq``.
+After reset, wcq clears its entry table in a sweep of
 ``ENTRIES`` cycles. Until the sweep ends ``o_adm_ready``, ``o_cmp_ready``,
 ``o_abn_ready`` and ``o_fl_ready`` stay low and ARM is refused with status
 ``NOT_READY``. APB accesses are served from the first cycle after reset.
@@ -381,7 +383,12 @@ Commands
 
 Firmware writes a command to the ``CMD`` register. The result appears in
 ``CMD_STATUS``. A refused command changes nothing and logs a refused-command
-event.
+event. ARM is decided on the registers and the pool window as every
+transfer before the ``CMD`` write left them, even when that write follows
+the last of them at once. The pool total behind ``POOL_OK`` takes a few
+cycles to follow a write of ``CHAN_ENABLE``, ``DIES``, ``PAGES_PER_BLOCK``,
+``BITMAP_LEN`` or the pool window, and an ARM waits for it with
+``CMD_STATUS.BUSY`` set.
 
 =========== ================================================================
 Command     Accepted when
@@ -770,13 +777,21 @@ Journal and bitmap
 ~~~~~~~~~~~~~~~~~~
 
 The journal is a ring of ``JOURNAL_SIZE`` bytes at ``JOURNAL_BASE`` (size a
-multiple of 1 KiB). At the freeze the tail from ``JOURNAL_START`` to
-``JOURNAL_END`` is snapshotted, with the start rounded down and the end
-rounded up to 1 KiB. Its length is ``(end - start) mod size``, or the whole
-ring when start equals end and ``JOURNAL_FULL`` is set. A tail longer than 2
-MiB keeps its newest 2 MiB and is marked truncated. Journal page j covers
-tail bytes 16,384j onward (DRAM ring offset ``(start + 16,384j) mod size``,
-wrapping). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
+multiple of 1 KiB). At the freeze the tail is snapshotted. It holds the L
+bytes from ``JOURNAL_START`` forward, where L is ``(JOURNAL_END -
+JOURNAL_START) mod JOURNAL_SIZE``, or the whole ring when the two pointers
+are equal and ``JOURNAL_FULL`` is set. Equal pointers with ``JOURNAL_FULL``
+clear give an empty tail and no journal page. The tail is taken whole and
+widened outward to 1 KiB: it starts at ``JOURNAL_START`` rounded down, it
+ends at its last byte's KiB rounded up, and its length is
+``(JOURNAL_START mod 1,024) + L`` rounded up to 1 KiB, but never more than
+``JOURNAL_SIZE``. An end just behind the start therefore gives the whole
+ring. With a ring of 65,536 bytes, a start of 5,720 and an end of 5,320 give
+L = 65,136 and a tail of 65,536 bytes from offset 5,120, in four journal
+pages. A tail longer than 2 MiB keeps its newest 2 MiB, which end at the
+widened end (the end rounded up, as a ring offset), and is marked truncated.
+Journal page j covers tail bytes 16,384j onward (DRAM ring offset ``(start
++ 16,384j) mod size``, wrapping, where start is the tail's start). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
 of 1 KiB, at most 64 KiB). A JOURNAL budget that expires cuts the journal
 pages as given under Phase budgets.
 
