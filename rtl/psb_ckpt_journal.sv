@@ -55,11 +55,9 @@ module psb_ckpt_journal
 
   typedef enum logic [2:0] {
     SNAP_IDLE,
-    SNAP_END_WRAP,
     SNAP_DIFF,
     SNAP_LENGTH,
     SNAP_LIMIT,
-    SNAP_SHIFT,
     SNAP_START
   } snap_state_e;
 
@@ -76,6 +74,7 @@ module psb_ckpt_journal
   snap_state_e snap_state_r;
   logic same_r;
   logic full_r;
+  logic behind_r;
   logic [CALC_W-1:0] size_r;
   logic [CALC_W-1:0] start_r;
   logic [CALC_W-1:0] end_r;
@@ -204,21 +203,19 @@ module psb_ckpt_journal
 
       // snapshot steps, one add each
       case (snap_state_r)
-        SNAP_END_WRAP: snap_state_r <= SNAP_DIFF;
-        SNAP_DIFF:     snap_state_r <= SNAP_LENGTH;
-        SNAP_LENGTH:   snap_state_r <= SNAP_LIMIT;
-        SNAP_LIMIT:    snap_state_r <= SNAP_SHIFT;
-        SNAP_SHIFT:    snap_state_r <= SNAP_START;
+        SNAP_DIFF:   snap_state_r <= SNAP_LENGTH;
+        SNAP_LENGTH: snap_state_r <= SNAP_LIMIT;
+        SNAP_LIMIT:  snap_state_r <= SNAP_START;
         SNAP_START: begin
           snap_state_r    <= SNAP_IDLE;
           journal_pages_r <= PLAN_W'((length_r + CALC_W'(PAGE_KIB - 1)) >> STEP_W);
           bitmap_pages_r  <= PLAN_W'((32'(bitmap_len_r) + PAYLOAD_BYTES - 1) >> PAGE_SHIFT);
         end
-        default:       ;
+        default:     ;
       endcase
       if (snap_state_r == SNAP_LIMIT && length_r > CALC_W'(LIMIT_KIB)) trunc_r <= 1'b1;
       if (i_snap) begin
-        snap_state_r     <= SNAP_END_WRAP;
+        snap_state_r     <= SNAP_DIFF;
         trunc_r          <= 1'b0;
         journal_issued_r <= '0;
         bitmap_issued_r  <= '0;
@@ -246,29 +243,30 @@ module psb_ckpt_journal
   // snapshot arithmetic and run offsets, sequenced by the state above
   always_ff @(posedge i_clk) begin
     case (snap_state_r)
-      SNAP_END_WRAP: begin
-        if (end_r >= size_r) end_r <= end_r - size_r;
-      end
       SNAP_DIFF: calc_r <= end_r - start_r;
+
+      // The end is kept unwrapped, so a tail that wraps spans size plus the
+      // difference. An end behind the start in the start's own KiB widens
+      // past the whole ring, and we keep the ring.
       SNAP_LENGTH: begin
-        if (same_r) length_r <= full_r ? size_r : '0;
-        else if (calc_r[CALC_W-1]) length_r <= calc_r + size_r;
-        else if (calc_r == '0) length_r <= size_r;
+        if (same_r && !full_r) length_r <= '0;
+        else if (behind_r || same_r) length_r <= calc_r[CALC_W-1] ? calc_r + size_r : size_r;
         else length_r <= calc_r;
       end
-      // newest 2 MiB, ending where the tail ends
+
+      // newest 2 MiB, ending at the rounded end
       SNAP_LIMIT: begin
-        calc_r <= length_r - CALC_W'(LIMIT_KIB);
+        calc_r <= end_r - CALC_W'(LIMIT_KIB);
         if (length_r > CALC_W'(LIMIT_KIB)) length_r <= CALC_W'(LIMIT_KIB);
       end
-      SNAP_SHIFT: calc_r <= start_r + calc_r;
       SNAP_START: begin
-        if (trunc_r) start_r <= (calc_r >= size_r) ? calc_r - size_r : calc_r;
+        if (trunc_r) start_r <= calc_r[CALC_W-1] ? calc_r + size_r : calc_r;
       end
       default: ;
     endcase
     if (i_snap) begin
       same_r <= (i_cfg.journal_start == i_cfg.journal_end);
+      behind_r <= (i_cfg.journal_end < i_cfg.journal_start);
       full_r <= i_cfg.journal_full;
       size_r <= CALC_W'(i_cfg.journal_size[31:KIB_SHIFT]);
       start_r <= CALC_W'(i_cfg.journal_start[31:KIB_SHIFT]);
