@@ -26,6 +26,7 @@ module psb_fq #(
     output logic                [psb_pkg::SEQ_CNT_W-1:0] o_free_pages,
     output logic                                         o_idle,
     output logic                                         o_pool_ok,
+    output logic                                         o_pool_settled,
 
     // lanes and rdma
     output logic               [LANES-1:0]                      o_lane_job_valid,
@@ -151,26 +152,27 @@ module psb_fq #(
       .DIES     (DIES),
       .TAG_PAGES(TAG_PAGES)
   ) u_pool (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_win_valid  (i_win_valid),
-      .o_win_ready  (o_win_ready),
-      .i_win_write  (i_win_write),
-      .i_win_addr   (i_win_addr),
-      .i_win_wdata  (i_win_wdata),
-      .o_win_rvalid (o_win_rvalid),
-      .o_win_rdata  (o_win_rdata),
-      .i_fetch_valid(fetch_valid),
-      .o_fetch_ready(fetch_ready),
-      .i_fetch_slot (fetch_slot),
-      .i_fetch_index(fetch_index),
-      .o_fetch_block(fetch_block),
-      .o_count      (pool_count),
-      .o_count_write(pool_count_write),
-      .o_reserve    (pool_reserve),
-      .o_pool_pages (pool_pages),
-      .o_pool_ok    (o_pool_ok)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_win_valid   (i_win_valid),
+      .o_win_ready   (o_win_ready),
+      .i_win_write   (i_win_write),
+      .i_win_addr    (i_win_addr),
+      .i_win_wdata   (i_win_wdata),
+      .o_win_rvalid  (o_win_rvalid),
+      .o_win_rdata   (o_win_rdata),
+      .i_fetch_valid (fetch_valid),
+      .o_fetch_ready (fetch_ready),
+      .i_fetch_slot  (fetch_slot),
+      .i_fetch_index (fetch_index),
+      .o_fetch_block (fetch_block),
+      .o_count       (pool_count),
+      .o_count_write (pool_count_write),
+      .o_reserve     (pool_reserve),
+      .o_pool_pages  (pool_pages),
+      .o_pool_ok     (o_pool_ok),
+      .o_pool_settled(o_pool_settled)
   );
 
   psb_fq_place #(

@@ -1,7 +1,8 @@
 // Block pool behind the register window. The block lists sit in a
 // single-port RAM that the window and the die refill share, with the window
 // first. Counts and reserve entries are flops, and we keep a running total
-// of pool pages on enabled dies for the free-space count and POOL_OK.
+// of pool pages on enabled dies for the free-space count and POOL_OK. The
+// total lags its inputs by a few cycles, so we also say when it has settled.
 module psb_fq_pool
   import psb_pkg::*;
   import psb_fq_pkg::*;
@@ -39,7 +40,8 @@ module psb_fq_pool
     output logic                                          o_count_write,
     output reserve_t [    RESERVES-1:0]                   o_reserve,
     output logic     [POOL_PAGES_W-1:0]                   o_pool_pages,
-    output logic                                          o_pool_ok
+    output logic                                          o_pool_ok,
+    output logic                                          o_pool_settled
 );
 
   localparam int GROUP = 8;
@@ -47,6 +49,17 @@ module psb_fq_pool
   localparam int GROUP_SUM_W = POOL_COUNT_W + 3;
   localparam int BLOCK_SUM_W = POOL_COUNT_W + DIE_SLOT_W;
   localparam int FLOOR_W = 32 - $clog2(PAYLOAD_BYTES) + 2;
+  localparam int SETTLE = 4;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam int WATCH_W = $bits(
+      i_cfg.chan_enable
+  ) + $bits(
+      i_cfg.dies
+  ) + $bits(
+      i_cfg.pages_per_block
+  ) + $bits(
+      i_cfg.bitmap_len
+  );
 
   typedef enum logic [1:0] {
     W_IDLE,
@@ -91,6 +104,10 @@ module psb_fq_pool
   logic                                            reserve_pair;
   logic                                            pool_ok_r;
   logic       [     FLOOR_W-1:0]                   floor_r;
+  logic       [     WATCH_W-1:0]                   watch;
+  logic       [     WATCH_W-1:0]                   watch_r;
+  logic                                            pool_change;
+  logic       [    SETTLE_W-1:0]                   settle_r;
 
   // window decode
   always_comb begin
@@ -282,7 +299,28 @@ module psb_fq_pool
   end
 
   assign o_pool_pages = pool_pages_r;
-  assign o_pool_ok    = pool_ok_r;
+  assign o_pool_ok = pool_ok_r;
+
+  // Settling. A count written in W_ACCESS reaches POOL_OK SETTLE + 1 cycles
+  // later (count, group sums, block sum, pages, flag), and a configuration
+  // or reserve change sooner, so the flag is settled once SETTLE cycles have
+  // passed with no change.
+  assign watch = {i_cfg.chan_enable, i_cfg.dies, i_cfg.pages_per_block, i_cfg.bitmap_len};
+  assign pool_change = watch != watch_r ||
+      (win_state_r == W_ACCESS && win_write_r && (win_is_count || win_is_reserve));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_r  <= '0;
+      settle_r <= SETTLE_W'(SETTLE);
+    end else begin
+      watch_r <= watch;
+      if (pool_change) settle_r <= SETTLE_W'(SETTLE);
+      else if (settle_r != '0) settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  assign o_pool_settled = settle_r == '0 && !pool_change;
 
 `ifndef SYNTHESIS
   property p_reply_once;
@@ -298,6 +336,13 @@ module psb_fq_pool
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_fq_pool window active in reset");
+
+  property p_change_unsettles;
+    @(posedge i_clk) disable iff (!i_rst_n) pool_change |-> !o_pool_settled ##1 !o_pool_settled;
+  endproperty
+  a_change_unsettles :
+  assert property (p_change_unsettles)
+  else $error("psb_fq_pool pool total settled right after a change");
 
   property p_floor_kept;
     @(posedge i_clk) disable iff (!i_rst_n) o_pool_ok |-> $past(

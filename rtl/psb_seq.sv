@@ -18,6 +18,7 @@ module psb_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_cfg_ok,
     input logic i_pool_ok,
+    input logic i_pool_settled,
     input logic i_config_write,
     input logic [GEN_W-1:0] i_resume_newest,
 
@@ -187,6 +188,7 @@ module psb_seq
       .i_cfg_ok       (i_cfg_ok),
       .i_generation_ok(generation_ok),
       .i_pool_ok      (i_pool_ok),
+      .i_pool_settled (i_pool_settled),
       .o_accept       (cmd_accept),
       .o_command      (cmd_r),
       .o_refused      (cmd_refused)

@@ -1,7 +1,8 @@
 // Firmware commands of the sequencer. We hold one command at a time, check it
 // against the mode and the ARM conditions in the order that decides its
 // refusal code, and answer it with a status. A command waits while a fault is
-// being handled, so it always sees the mode the fault leads to.
+// being handled, so it always sees the mode the fault leads to, and an ARM
+// also waits for the pool total to catch up with the last write.
 module psb_seq_cmd
   import psb_pkg::*;
 (
@@ -21,6 +22,7 @@ module psb_seq_cmd
     input logic  i_cfg_ok,
     input logic  i_generation_ok,
     input logic  i_pool_ok,
+    input logic  i_pool_settled,
 
     // the command taken in this cycle, and a refusal to log
     output logic o_accept,
@@ -34,7 +36,7 @@ module psb_seq_cmd
   cmd_status_e status;
   logic        evaluate;
 
-  assign evaluate = busy_r && !i_hold;
+  assign evaluate = busy_r && !i_hold && (command_r != CMD_ARM || i_pool_settled);
 
   always_comb begin
     status = CMD_OK;
@@ -129,7 +131,7 @@ module psb_seq_cmd
 
   property p_arm_checks;
     @(posedge i_clk) disable iff (!i_rst_n) o_accept && command_r == CMD_ARM |-> i_mode == MODE_IDLE &&
-        i_wcq_ready && i_pwr_ok && i_cfg_ok && i_generation_ok && i_pool_ok;
+        i_wcq_ready && i_pwr_ok && i_cfg_ok && i_generation_ok && i_pool_ok && i_pool_settled;
   endproperty
   a_arm_checks :
   assert property (p_arm_checks)

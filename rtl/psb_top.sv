@@ -198,6 +198,7 @@ module psb_top
   logic        [  SEQ_CNT_W-1:0]                  free_pages;
   logic                                           fq_idle;
   logic                                           pool_ok;
+  logic                                           pool_settled;
 
   // fq, lanes and rdma
   logic        [      LANES-1:0]                  lane_job_valid;
@@ -314,6 +315,7 @@ module psb_top
       .i_cfg              (cfg),
       .i_cfg_ok           (cfg_ok),
       .i_pool_ok          (pool_ok),
+      .i_pool_settled     (pool_settled),
       .i_config_write     (config_write),
       .i_resume_newest    (resume_newest),
       .i_cmd_valid        (cmd_valid),
@@ -518,6 +520,7 @@ module psb_top
       .o_free_pages    (free_pages),
       .o_idle          (fq_idle),
       .o_pool_ok       (pool_ok),
+      .o_pool_settled  (pool_settled),
       .o_lane_job_valid(lane_job_valid),
       .i_lane_job_ready(lane_job_ready),
       .o_lane_job_hdr  (lane_job_hdr),

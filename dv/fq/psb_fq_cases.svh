@@ -506,6 +506,7 @@ task automatic pool_ok_step(string what, bit expected);
   steps(POOL_SETTLE);
   if (pool_ok !== expected)
     fail($sformatf("o_pool_ok %b for %s, expected %b", pool_ok, what, expected));
+  if (pool_settled !== 1'b1) fail($sformatf("o_pool_settled low for %s", what));
 endtask
 
 task automatic case_pool_ok();

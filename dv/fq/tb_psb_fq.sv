@@ -42,6 +42,7 @@ module tb_psb_fq #(
   logic       [ SEQ_CNT_W-1:0]             free_pages;
   logic                                    fq_idle;
   logic                                    pool_ok;
+  logic                                    pool_settled;
   logic       [     LANES-1:0]             lane_job_valid;
   logic       [     LANES-1:0]             lane_job_ready = '0;
   page_hdr_t  [     LANES-1:0]             lane_job_hdr;
@@ -113,6 +114,7 @@ module tb_psb_fq #(
       .o_free_pages    (free_pages),
       .o_idle          (fq_idle),
       .o_pool_ok       (pool_ok),
+      .o_pool_settled  (pool_settled),
       .o_lane_job_valid(lane_job_valid),
       .i_lane_job_ready(lane_job_ready),
       .o_lane_job_hdr  (lane_job_hdr),
