@@ -15,7 +15,9 @@ the slow corner.
 
 In that run (define ``PSB_FAKERAM``) every RAM wrapper above 4,096 bits is
 built from tiles of the platform's fakeram and fakeregfile macros, and
-smaller ones stay in flops. Lint, elab and simulation never see the macros.
+smaller ones stay in flops. In a tiled wrapper, read data is valid in the
+cycle after a read and is held from then until the cycle after the next
+read, as in the flop model. Lint, elab and simulation never see the macros.
 ``make synth-models`` runs the tiled wrappers against behavioural models of
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.

@@ -37,6 +37,10 @@ After reset, wcq clears its entry table in a sweep of
 ``ENTRIES`` cycles. Until the sweep ends ``o_adm_ready``, ``o_cmp_ready``,
 ``o_abn_ready`` and ``o_fl_ready`` stay low and ARM is refused with status
 ``NOT_READY``. APB accesses are served from the first cycle after reset.
+Of the four readies, only ``o_fl_ready`` rises when the sweep ends.
+``o_cmp_ready`` and ``o_abn_ready`` stay low until the first accepted ARM
+after reset, because the fence learns of the sweep's end only from that ARM,
+and ``o_adm_ready`` follows admission (see Admission).
 
 A reset is a full restart. The entry lists, tag tracker, pool cursors and
 dump state are lost, and the block comes up in IDLE with power not yet
@@ -81,8 +85,9 @@ DRAM (AXI4 read master)
 ``o_axi_ar*`` and ``i_axi_r*`` follow AXI4 for reads only. ARID is the lane
 number, ARLEN gives exactly one 1 KiB burst (63 at 128 bits, 31 at 256 bits),
 ARSIZE is the full bus width and ARBURST is INCR. Every address is 1 KiB
-aligned. At most 16 reads are outstanding at any time. ``o_axi_rready`` is
-high in every cycle outside reset. RRESP other than OKAY on any beat poisons
+aligned. Cache entry e is the 4 KiB at ``CACHE_BASE`` + 4,096 e, read as four
+1 KiB bursts. At most 16 reads are outstanding at any time. ``o_axi_rready``
+is high in every cycle outside reset. RRESP other than OKAY on any beat poisons
 the cache slot (or journal or bitmap page) that the beat belongs to.
 
 Each lane reads into its own 8 KiB buffer of eight 1 KiB units. A unit is
@@ -208,10 +213,11 @@ arithmetic with 12 integer bits (no fraction bits). The first median output
    ``E = (CAP_COEFF * (y*y - V_DROPOUT*V_DROPOUT)) >> 8``
 
 in unsigned arithmetic, and zero when ``y <= V_DROPOUT``. It is valid once the
-filter has been loaded. If no sample arrives for ``STALE_TIMEOUT`` cycles the
-estimate holds its value, ``STALE`` is set and a stale event is logged. The
-next sample clears it. The latency from a sample to the estimate is at most 8
-cycles.
+filter has been loaded. While no sample arrives the estimate holds its value.
+``STALE`` sets, and a stale event is logged, in the cycle after
+``STALE_TIMEOUT`` consecutive cycles without a strobe, counted from reset
+until the first sample. The next sample clears it. The latency from a sample
+to the estimate is at most 8 cycles.
 
 Capacitor health test
 ~~~~~~~~~~~~~~~~~~~~~
@@ -749,7 +755,8 @@ W15         CRC-32C of the 120 bytes of W0 to W14        CRC-32C of the payload
 =========== ============================================ =====================
 
 Slot poison s is set when any DRAM beat of payload beats 512s to 512s+511
-returned an error. Fields of slots that are not valid are zero.
+returned an error. The host tag, entry index and stamp of a slot that is not
+valid are zero.
 
 ================== ========= ===================== ===================================
 Page type          Type code Payload               Header
@@ -759,13 +766,15 @@ data               1         slot s is the 4 KiB   slot fields, offset 0, valid
                              s, zeros for unused
                              slots
 journal            2         journal tail bytes    offset in the dumped tail, valid
-                             from the offset,      length, no slots
-                             zero after the valid
-                             length
+                             from the offset,      length, no slots, but slot poison
+                             zero after the valid  s marks payload beats 512s to
+                             length                512s + 511 read with a DRAM error
 bitmap             3         bitmap bytes from     offset in the bitmap, valid
-                             the offset            length, no slots
-seal               4         seal payload          sequence number N, valid length
-                                                   16,384, no slots
+                             the offset, zero      length, no slots, but slot poison
+                             after the valid       s marks payload beats 512s to
+                             length                512s + 511 read with a DRAM error
+seal               4         seal payload          sequence number N, offset 0, valid
+                                                   length 16,384, no slots
 tag                5         host tags of 1,024    offset 16,384j in the tag table,
                              entries               valid length 16,384, no slots
 ================== ========= ===================== ===================================
@@ -876,9 +885,11 @@ truncated, so the bitmap and tag pages keep their room.
 ARM is refused with ``EMPTY_POOL`` when the ordinary pool pages (every
 die's ``POOL_COUNT`` times ``PAGES_PER_BLOCK``, over the enabled channels
 and dies) are fewer than ``TAG_PAGES`` plus the bitmap pages
-(``BITMAP_LEN`` / 16,384 rounded up) plus 1. Together with the journal rule
-this keeps room for the bitmap and tag pages when no program fails, and a
-failed program can fall back on the reserve blocks.
+(``BITMAP_LEN`` / 16,384 rounded up) plus 1, or when fewer than two valid
+reserve blocks lie on different dies of enabled channels below ``DIES``.
+Together with the journal rule this keeps room for the bitmap and tag pages
+when no program fails, and a failed program can fall back on the reserve
+blocks.
 
 Placement
 ~~~~~~~~~
@@ -973,7 +984,8 @@ The candidate is G first. Its seal copies are read in full, one at a time,
 until one passes. A copy *passes* when every codeword decodes, the header
 magic and CRC are good, the type is seal, the generation is the candidate's,
 the payload CRC after correction equals the header's, the payload's seal
-magic, generation and N are good, and its links are well formed: L from 1
+magic and generation are good and its N is below ``MAX_PAGES`` and equal to
+the header's sequence number, and its links are well formed: L from 1
 to 4, link 0 starts at 0, first sequence numbers strictly increase and stay
 at or below N, generations strictly increase, and link L - 1 has the
 candidate's generation.

@@ -292,6 +292,18 @@ So firmware sees the mode that an outside event found and the mode that a
 sequencer decision produced. A pulse and the mode are both registered
 outputs in every case, so the log samples them together without a hazard.
 
+A protocol error pulses some cycles after the handshake that carries it, and
+its place in the log follows from that cycle. With the handshake in cycle t,
+an admission of a tag in flight and a completion or abandon of a tag not in
+flight pulse ``HOST_PROTOCOL`` in cycle t + 2. The other errors wait for
+wcq. A completion refused because its entry is not free pulses
+``HOST_PROTOCOL`` in cycle t + 8 at the earliest, and never after the cycle
+in which its refused acknowledgment is first offered on ``o_ack``. A flush
+event that wcq refuses pulses ``FLUSH_PROTOCOL`` in cycle t + 5 at the
+earliest. Both come later while wcq works through earlier operations, and
+the refused completion also while earlier acknowledgments wait for
+``i_ack_ready``, so their exact cycle is free.
+
 ``LOG_CYCLE`` is a 32-bit counter that reads zero in the first cycle after
 reset and increases by one every cycle, wrapping after 2^32 cycles (about
 13.4 s at 320 MHz). Reading it gives firmware the present time on the same
@@ -322,7 +334,9 @@ e  Event                    Argument
 10 ``SEALED``               [12:0] ``DUMP_PAGES``, which is N of the sealed dump
 11 ``SEAL_FAIL``            [12:0] ``DUMP_PAGES``, which is N of the dump
 12 ``DRAM_ERROR``           [3:0] AXI ID of the burst that returned the error,
-                            which is the lane number
+                            which is the lane number. One pulse for each burst
+                            with an error beat, in the cycle after its last
+                            beat
 13 ``PROG_FAIL``            zero
 14 ``DIE_RETIRED``          zero
 15 ``POOL_EXHAUSTED``       [12:0] ``DUMP_PAGES``
@@ -602,9 +616,10 @@ Pool window
 -----------
 
 The pool window holds the pre-erased blocks that a dump may use, per die, in
-the order they are used, and up to four reserve blocks for retargets and
-the seal. Words are at byte address 0x4000 + 4w. Channel c and die d are
-numbered as on the flash ports, with d from 0 to 3 in both builds.
+the order they are used, and up to four reserve blocks, at least two of them
+on different enabled dies, for retargets and the seal. Words are at byte
+address 0x4000 + 4w. Channel c and die d are numbered as on the flash ports,
+with d from 0 to 3 in both builds.
 
 =============== ============================ ================================================
 Word w          Name                         Contents
@@ -651,7 +666,9 @@ Window word                  Contents
                              [22:21] die, [20:9] block, [8:0] page). Entries above
                              N and pages flagged not placed read as zero. Entry N
                              is the seal copy used. The manifest reads as zero
-                             while resume is busy.
+                             while resume is busy. Every entry and level word
+                             reads as zero before the first RESUME and after
+                             one that found no valid dump.
 ============================ ======================================================
 
 Requests that meet
