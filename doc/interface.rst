@@ -60,7 +60,13 @@ interconnect's read path for the block together with it, or to deliver
 every remaining beat of the reads issued before the reset (at most 16
 reads) within ``ENTRIES`` cycles after the reset ends. Holding ``i_rst_n``
 low until the reads have returned does not work, because ``o_axi_rready``
-is low in reset and the beats cannot be taken.
+is low in reset and the beats cannot be taken. A reset also drops an
+``o_axi_arvalid`` that was waiting for ARREADY, so the read address path
+must be reset with the block whenever a read address can be pending.
+
+The host front end must be reset with the block too, or treat every write
+tag that has no acknowledgment yet as not admitted, because a reset drops a
+waiting ``o_ack_valid`` and the tag tracker with it.
 
 Port summary
 ------------
@@ -391,10 +397,14 @@ Firmware writes a command to the ``CMD`` register. The result appears in
 ``CMD_STATUS``. A refused command changes nothing and logs a refused-command
 event. ARM is decided on the registers and the pool window as every
 transfer before the ``CMD`` write left them, even when that write follows
-the last of them at once. The pool total behind ``POOL_OK`` takes a few
-cycles to follow a write of ``CHAN_ENABLE``, ``DIES``, ``PAGES_PER_BLOCK``,
-``BITMAP_LEN`` or the pool window, and an ARM waits for it with
-``CMD_STATUS.BUSY`` set.
+the last of them at once. The pool total behind ``POOL_OK`` follows a write
+of ``CHAN_ENABLE``, ``DIES``, ``PAGES_PER_BLOCK``, ``BITMAP_LEN`` or the
+pool window within 6 cycles of the cycle in which that write's transfer
+ends, and an ARM waits for it with
+``CMD_STATUS.BUSY`` set. The mode, the wcq sweep and the power state are
+those of the cycle in which the ARM is decided, so a fault qualified while
+an ARM waits is handled first and the ARM is then refused with
+``POWER_NOT_OK``.
 
 =========== ================================================================
 Command     Accepted when
@@ -790,17 +800,21 @@ multiple of 1 KiB). At the freeze the tail is snapshotted. It holds the L
 bytes from ``JOURNAL_START`` forward, where L is ``(JOURNAL_END -
 JOURNAL_START) mod JOURNAL_SIZE``, or the whole ring when the two pointers
 are equal and ``JOURNAL_FULL`` is set. Equal pointers with ``JOURNAL_FULL``
-clear give an empty tail and no journal page. The tail is taken whole and
-widened outward to 1 KiB: it starts at ``JOURNAL_START`` rounded down, it
-ends at its last byte's KiB rounded up, and its length is
-``(JOURNAL_START mod 1,024) + L`` rounded up to 1 KiB, but never more than
-``JOURNAL_SIZE``. An end just behind the start therefore gives the whole
-ring. With a ring of 65,536 bytes, a start of 5,720 and an end of 5,320 give
-L = 65,136 and a tail of 65,536 bytes from offset 5,120, in four journal
-pages. A tail longer than 2 MiB keeps its newest 2 MiB, which end at the
-widened end (the end rounded up, as a ring offset), and is marked truncated.
-Journal page j covers tail bytes 16,384j onward (DRAM ring offset ``(start
-+ 16,384j) mod size``, wrapping, where start is the tail's start). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
+clear give an empty tail and no journal page. A tail that is not empty is
+taken whole and widened outward to 1 KiB. It starts at ``JOURNAL_START``
+rounded down, its newest byte lies in the KiB below its end, which is
+``JOURNAL_START`` + L rounded up to 1 KiB, and its length is the distance
+between the two, but never more than ``JOURNAL_SIZE``. These sums are
+computed without wrapping at 2^32. An end just behind the start therefore
+gives the whole ring, from the start rounded down. With a ring of 65,536
+bytes, a start of 5,720 and an end of 5,320 give L = 65,136 and a tail of
+65,536 bytes from offset 5,120, in four journal pages. A tail whose widened
+length is above 2 MiB keeps the 2 MiB that end at its end (as a ring
+offset) and is marked truncated. With a ring of 3 MiB, a start of 5,720 and
+an end of 5,320, the dumped 2 MiB start at ring offset 6,144 + 1 MiB and end
+at 6,144. Journal page j covers tail bytes 16,384j onward (DRAM ring offset
+``(start + 16,384j) mod size``, wrapping, where start is the tail's start).
+The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
 of 1 KiB, at most 64 KiB). A JOURNAL budget that expires cuts the journal
 pages as given under Phase budgets.
 

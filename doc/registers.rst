@@ -292,17 +292,11 @@ So firmware sees the mode that an outside event found and the mode that a
 sequencer decision produced. A pulse and the mode are both registered
 outputs in every case, so the log samples them together without a hazard.
 
-A protocol error pulses some cycles after the handshake that carries it, and
-its place in the log follows from that cycle. With the handshake in cycle t,
-an admission of a tag in flight and a completion or abandon of a tag not in
-flight pulse ``HOST_PROTOCOL`` in cycle t + 2. The other errors wait for
-wcq. A completion refused because its entry is not free pulses
-``HOST_PROTOCOL`` in cycle t + 8 at the earliest, and never after the cycle
-in which its refused acknowledgment is first offered on ``o_ack``. A flush
-event that wcq refuses pulses ``FLUSH_PROTOCOL`` in cycle t + 5 at the
-earliest. Both come later while wcq works through earlier operations, and
-the refused completion also while earlier acknowledgments wait for
-``i_ack_ready``, so their exact cycle is free.
+A protocol error pulses a few cycles after the handshake that carries it,
+later while wcq works through earlier operations, and a completion refused
+because its entry is not free also waits behind earlier acknowledgments
+that ``i_ack_ready`` holds back. The exact cycle, and so the order of these
+events against others in the log, is free.
 
 ``LOG_CYCLE`` is a 32-bit counter that reads zero in the first cycle after
 reset and increases by one every cycle, wrapping after 2^32 cycles (about
@@ -600,7 +594,9 @@ Code Status           Meaning
 
 A typical ARM after reset loads the pool through the pool window, sets
 ``GENERATION``, writes 0 to ``CMD`` and polls ``CMD_STATUS`` until bit 31
-is clear. A read of 0x00000000 then means the block is armed.
+is clear. A read of 0x00000000 then means the block is armed. A reset
+clears ``CMD_STATUS`` to that value as well, so firmware that resets the
+block while a command is busy reads the mode in ``STATUS`` instead.
 Repeat dumps take generations above ``GENERATION`` on their own, so the next
 ARM must use a generation above ``DUMP_GENERATION`` and above every
 generation still on flash. ARM accepts 0xFFFFFFFF, because a first dump
