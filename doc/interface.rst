@@ -206,6 +206,8 @@ Timing, with W the fault window: if the line goes low and stays low, and t0 is
 the first rising edge of ``i_clk`` at which the synchronizer's first flop
 captures the low level, the fault is qualified (``u_top.pwr_fault`` pulses for
 one cycle) no later than edge t0 + W + 3, which is inside the required W + 4.
+The route from the pin to that flop is held to one clock period in layout,
+which is the cycle that the W + 4 target leaves.
 A low pulse that the synchronizer samples low on at most W consecutive edges
 is never qualified, so any glitch shorter than W cycles is ignored. The same
 timing holds for the debounce window and power return. Zero windows are

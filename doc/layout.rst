@@ -145,7 +145,8 @@ the SDC sorts the ports of a block as follows.
      - 30% of the cycle (937.5 ps)
      - 30 ps
    * - ``i_pwr_good*`` (``psb_pwrmon``)
-     - ``core_clock``, false path
+     - ``core_clock``, one period to the synchronizer's first flop with the
+       clock tree left out, no hold check
      - 0
      - 0
 
@@ -155,8 +156,11 @@ ports of the top. The 30 ps at the inputs is a fast flop's clock-to-output,
 and the -30 ps at the outputs stands for the hold time of the receiving flop
 and the skew between the blocks. The reset keeps the budget that the top
 gives the SoC's reset tree. The power-good lines go straight into the
-synchronizer of ``psb_pwrmon``, where a route delay only moves the first
-sample by a cycle, so they are not timed.
+synchronizer of ``psb_pwrmon``. The qualification latency has one cycle to
+spare counted from its first flop, so the route from the pin to that flop
+is held to one period (``set_max_delay -ignore_clock_latency``), and hold
+is not checked on an asynchronous line. ``6_pnr_pwr_good_WC.rpt`` and
+``6_pnr_pwr_good_BC.rpt`` in the block's reports give that path.
 
 The unit clock
 --------------
