@@ -380,6 +380,11 @@ Block by block
 current SDC and give the figures of the table. For the first three the table
 holds all that was recorded.
 
+``psb_pwrmon`` was laid out again once the power-good lines had their
+one-period bound. The route from each pin to the synchronizer's first flop
+(input buffer and the flop's reset gate) takes 54.3 ps at WC, against
+3,125 ps, and the block passes in 25 minutes at a peak of 3.8 GB.
+
 psb_ckpt
 ~~~~~~~~
 
