@@ -328,7 +328,7 @@ module psb_fence
   end
 
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_adm_ready && !o_cmp_ready && !o_abn_ready && !o_ack_valid &&
+    @(posedge i_clk) !i_rst_n |-> !o_adm_ready && !o_cmp_ready && !o_abn_ready && !o_ack_valid &&
         !o_ins_valid && !o_ins_rsp_ready;
   endproperty
   a_quiet_in_reset :

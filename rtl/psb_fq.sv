@@ -315,7 +315,9 @@ module psb_fq #(
     end
   end
 
-  assign o_fc_cmd_valid = cmd_valid_r;
+  // The command valids and status readies are gated with the reset, so they
+  // are low in the first reset cycle too, before their flops clear.
+  assign o_fc_cmd_valid = {CHANNELS{i_rst_n}} & cmd_valid_r;
   assign o_fc_cmd = cmd_r;
 
   always_comb begin
@@ -335,7 +337,7 @@ module psb_fq #(
 
   always_comb begin
     o_fc_sts_ready = '0;
-    o_fc_sts_ready[sts_ptr_r] = run_r && !sts_hold_valid_r;
+    o_fc_sts_ready[sts_ptr_r] = i_rst_n && run_r && !sts_hold_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,7 +366,7 @@ module psb_fq #(
 
 `ifndef SYNTHESIS
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> o_fc_cmd_valid == '0 && o_fc_sts_ready == '0)
+  assert property (@(posedge i_clk) !i_rst_n |-> o_fc_cmd_valid == '0 && o_fc_sts_ready == '0)
   else $error("psb_fq channel port active in reset");
 
   a_slot_free :

@@ -646,9 +646,13 @@ module psb_fq_read
   // The properties below use operators that yosys-slang does not take, so a
   // proof with FORMAL defined reads only those above.
 `ifndef FORMAL
+  a_fr_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_fr_tready == '0)
+  else $error("psb_fq_read channel read ready high in reset");
+
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rreq_ready && !o_rcmd_valid && !o_sts_ready &&
-      o_fr_tready == '0 && o_dec_cw_valid == '0 && o_dec_kind_valid == '0)
+      o_dec_cw_valid == '0 && o_dec_kind_valid == '0)
   else $error("psb_fq_read active in reset");
 
   a_command_held :

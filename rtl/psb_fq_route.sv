@@ -238,7 +238,7 @@ module psb_fq_route
   end
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> o_lane_pg_ready == '0 && o_fw_tvalid == '0)
+  assert property (@(posedge i_clk) !i_rst_n |-> o_lane_pg_ready == '0 && o_fw_tvalid == '0)
   else $error("psb_fq_route active in reset");
 `endif
 

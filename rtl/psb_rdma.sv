@@ -187,8 +187,9 @@ module psb_rdma
   // the first cycle after reset.
   assign o_axi_rready = i_rst_n;
 
-  // AR channel
-  assign o_axi_arvalid = ar_valid_r;
+  // AR channel. ARVALID is gated with the reset because ar_valid_r clears
+  // only at the reset edge and AXI wants it low in every reset cycle.
+  assign o_axi_arvalid = i_rst_n && ar_valid_r;
   assign o_axi_arid = AXI_ID_W'(ar_lane_r);
   assign o_axi_araddr = ar_addr_r;
   assign o_axi_arlen = AXI_LEN_W'(UNIT_WORDS - 1);
@@ -493,9 +494,16 @@ module psb_rdma
     end
   end
 
+  property p_axi_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_axi_arvalid && !o_axi_rready;
+  endproperty
+  a_axi_quiet_in_reset :
+  assert property (p_axi_quiet_in_reset)
+  else $error("psb_rdma ARVALID or RREADY high in reset");
+
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_seal_start_valid && !o_seal_ready &&
-        (o_pl_valid == '0) && (o_job_ready == '0) && !o_tag_read;
+    @(posedge i_clk) !i_rst_n |=> !o_seal_start_valid && !o_seal_ready && (o_pl_valid == '0) &&
+        (o_job_ready == '0) && !o_tag_read;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)

@@ -671,6 +671,13 @@ module psb_regs
   assert property (p_cmd_done_expected)
   else $error("psb_regs command status without a command");
 
+  property p_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq;
+  endproperty
+  a_quiet_in_reset :
+  assert property (p_quiet_in_reset)
+  else $error("psb_regs PREADY or irq high in reset");
+
   // a transfer completes only in an access cycle
   property p_ready_in_access;
     @(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable;

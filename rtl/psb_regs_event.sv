@@ -103,7 +103,7 @@ module psb_regs_event
     end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq = i_rst_n && irq_r;
 
 `ifndef SYNTHESIS
   property p_irq_bits_sourced;
@@ -132,6 +132,13 @@ module psb_regs_event
   a_irq_follows :
   assert property (p_irq_follows)
   else $error("psb_regs_event irq out of step");
+
+  property p_irq_low_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_irq;
+  endproperty
+  a_irq_low_in_reset :
+  assert property (p_irq_low_in_reset)
+  else $error("psb_regs_event irq high in reset");
 `endif
 
 endmodule

@@ -548,8 +548,8 @@ module psb_seq
   assign o_mode           = mode_r;
   assign o_flush_hold     = !(mode_r inside {MODE_IDLE, MODE_ARMED, MODE_RESUME});
   assign o_health_enable  = (mode_r inside {MODE_IDLE, MODE_ARMED});
-  assign o_shed_req       = shed_r;
-  assign o_quiesce_req    = quiesce_r;
+  assign o_shed_req       = {SHED_DOMAINS{i_rst_n}} & shed_r;
+  assign o_quiesce_req    = i_rst_n && quiesce_r;
   assign o_ck_cmd_valid   = ck_valid_r;
   assign o_ck_cmd         = ck_cmd_r;
   assign o_ck_repeat      = ck_repeat_r;
@@ -600,6 +600,13 @@ module psb_seq
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_seq handshake output high in reset");
+
+  property p_requests_low_in_reset;
+    @(posedge i_clk) !i_rst_n |-> (o_shed_req == '0) && !o_quiesce_req;
+  endproperty
+  a_requests_low_in_reset :
+  assert property (p_requests_low_in_reset)
+  else $error("psb_seq shed or quiesce request high in reset");
 
   property p_one_mode;
     @(posedge i_clk) disable iff (!i_rst_n) mode_r inside {[MODE_IDLE : MODE_SEALED]};
