@@ -583,11 +583,12 @@ module psb_regs
 
   assign o_config_write   = config_write_r;
 
-  // Gate the handshake outputs with the reset input, so they are low from
-  // the first cycle of a reset and not only after its first clock edge.
-  assign o_prdata         = prdata_r;
+  // Gate the handshake outputs and the APB response with the reset input, so
+  // they are low from the first cycle of a reset and not only after its first
+  // clock edge.
+  assign o_prdata         = {APB_DATA_W{i_rst_n}} & prdata_r;
   assign o_pready         = pready_r && i_rst_n;
-  assign o_pslverr        = pslverr_r;
+  assign o_pslverr        = pslverr_r && i_rst_n;
   assign o_cmd_valid      = cmd_valid_r && i_rst_n;
   assign o_cmd            = cmd_r;
   assign o_pool_win_valid = win_valid_r && !win_scan_r && i_rst_n;
@@ -672,11 +673,11 @@ module psb_regs
   else $error("psb_regs command status without a command");
 
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq;
+    @(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
-  else $error("psb_regs PREADY or irq high in reset");
+  else $error("psb_regs APB response or irq high in reset");
 
   // a transfer completes only in an access cycle
   property p_ready_in_access;

@@ -153,20 +153,16 @@ module tb_psb_xstart;
 
   // One output against its value after reset. A value of 'x stands for an
   // output that must only be known, because its level after reset is left
-  // open.
+  // open. While the reset input is low every output checked must be low.
   localparam int OUTPUTS = 18;
   string names[OUTPUTS];
   int fails[OUTPUTS];
   int first_fail[OUTPUTS];
-  bit before_reset;
-  int start_unknown;
+  bit in_reset;
 
   task automatic expect_output(int id, string name, logic [31:0] value, logic [31:0] expected);
     names[id] = name;
-    if (before_reset) begin
-      if ($isunknown(value)) start_unknown++;
-      return;
-    end
+    if (in_reset) expected = '0;
     if ($isunknown(value) || (!$isunknown(expected) && value !== expected)) begin
       if (fails[id] == 0) first_fail[id] = cycle;
       if (fails[id] < 3)
@@ -200,7 +196,9 @@ module tb_psb_xstart;
   endtask
 
   // The reset is released just after a rising edge, and cycle 1 is the
-  // clock cycle that follows. Outputs are sampled at the falling edge.
+  // clock cycle that follows. Outputs are sampled at the falling edge, and
+  // the reset cycles count as cycle 0. The first check comes before the
+  // first edge, with every flop still unknown.
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = 500;
@@ -209,16 +207,14 @@ module tb_psb_xstart;
     for (int id = 0; id < OUTPUTS; id++) fails[id] = 0;
     rst_n = 0;
 
-    // Outputs before the first edge. They show how much of the start is
-    // unknown, and are not checked.
-    before_reset = 1;
-    start_unknown = 0;
+    in_reset = 1;
     #(PERIOD / 4) check_outputs();
-    before_reset = 0;
-    $display("netlist_xstart: %0d of %0d outputs unknown before the first edge", start_unknown,
-             OUTPUTS);
-
-    repeat (reset_cycles) @(posedge clk);
+    @(posedge clk);
+    for (int count = 1; count < reset_cycles; count++) begin
+      @(negedge clk) check_outputs();
+      @(posedge clk);
+    end
+    in_reset = 0;
     #(PERIOD / 8) rst_n = 1;
 
     for (cycle = 1; cycle <= run_cycles; cycle++) begin
