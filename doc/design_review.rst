@@ -1125,3 +1125,127 @@ their rows give the runs in ``doc/results.rst``.
        Tp. A page that reads as erased at the default ends its entry.
      - none (text)
      - fixed
+
+Journal tail, ARM and reset outputs
+-----------------------------------
+
+The first five rows below broke the RTL of the release at its ports or in
+its constraints. The rest came from the review of the rules that mend them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 86
+     - ``JOURNAL_SIZE`` 65,536, ``JOURNAL_START`` 5,720, ``JOURNAL_END``
+       5,320. The writer has wrapped and stands 400 bytes behind the reader,
+       but the rounded end lands one KiB ahead of the rounded start, so one
+       journal page of 1,024 bytes is dumped and the seal reads complete.
+       The same with both pointers in the last KiB of a ring of 108,544.
+     - high
+     - The tail is the L bytes from the start, taken whole and widened
+       outward, at most the ring, so an end just behind the start gives the
+       whole ring (4 and 7 pages).
+     - top ``journal_tail``
+     - passes
+   * - 87
+     - The same end just behind the start in a ring above 2 MiB. The newest
+       2 MiB counted from the rounded start leave out the KiB that holds the
+       newest records.
+     - high
+     - The kept 2 MiB end at the tail's widened end, the end rounded up.
+     - top ``journal_tail``
+     - passes
+   * - 88
+     - ``CHAN_ENABLE`` or ``DIES`` written in the transfer just before ARM.
+       fq's pool total follows the write four cycles later, one cycle after
+       the sequencer decides, so ARM opens admission with 2 pages where 3 are
+       needed, or refuses a valid pool.
+     - medium
+     - The pool says when its total has settled, and an ARM waits for that
+       with ``CMD_STATUS.BUSY`` set, at most 6 cycles after the write.
+     - top ``arm_after_write``, ``large_arm_after_write``
+     - passes
+   * - 89
+     - ARVALID waits high with ARREADY low and ``i_rst_n`` falls. ARVALID,
+       the flash command valids and status readies stay high in that cycle,
+       and show their flops' power-up values in the first cycle of the
+       power-up reset.
+     - medium
+     - Every valid, ready and request output, ``o_cap_load``, ``o_irq``,
+       PREADY, PSLVERR and PRDATA are gated with ``i_rst_n``, and the
+       assertions that guard them hold in the reset cycle itself.
+     - top ``reset_outputs`` and the testbench's reset check in every test,
+       ``netlist-xstart``
+     - passes
+   * - 90
+     - The power-good lines had a false path, so layout could give the pin
+       any route to the synchronizer, while the qualification latency has
+       only one cycle to spare counted from its first flop.
+     - low
+     - A maximum delay of one period from the pin to that flop, with the
+       clock tree left out.
+     - ``make pnr UNIT=psb_pwrmon``, ``make synth``
+     - passes
+   * - 91
+     - "Longer than 2 MiB" did not say which length. A tail of exactly
+       2 MiB that starts 1 byte into a KiB widens to 2 MiB + 1 KiB.
+     - medium
+     - The widened length is compared, so that tail is truncated.
+     - top ``journal_tail``
+     - passes
+   * - 92
+     - Equal pointers with ``JOURNAL_FULL`` clear, a capped whole ring, and
+       a ring of 0xFFFFFC00 whose rounded end reaches 2^32 each read two
+       ways from the formula.
+     - low
+     - An empty tail is not widened, a capped tail starts at the start
+       rounded down and ends at the end rounded up, and the sums do not wrap.
+     - top ``journal_tail`` for the first two
+     - passes
+   * - 93
+     - A ``POOL_COUNT`` write, ARM at once, and a fault qualified while the
+       ARM waits for the pool total. Decided on the power state at the
+       ``CMD`` write, the ARM would be accepted with power already failed.
+     - high
+     - The mode, the wcq sweep and the power state are taken in the cycle in
+       which the ARM is decided, after the fault has been handled, which
+       gives ``POWER_NOT_OK``.
+     - none at the ports. The sequencer holds every command while a fault is
+       handled (``a_arm_checks`` in ``psb_seq_cmd``)
+     - open
+   * - 94
+     - A reset while an ARM waits clears ``CMD_STATUS`` to zero, which the
+       documented polling reads as armed.
+     - medium
+     - Firmware that resets the block while a command is busy reads
+       ``STATUS.MODE``.
+     - none (text)
+     - fixed
+   * - 95
+     - ARVALID waits for ARREADY and a reset of the block alone drops it,
+       which AXI4 allows only when the interconnect is reset too. A waiting
+       acknowledgment is dropped the same way.
+     - medium
+     - The read address path must be reset with the block whenever a read
+       address can be pending, and the front end must be reset with it or
+       treat every tag without an acknowledgment as not admitted.
+     - none (text)
+     - fixed
+   * - 96
+     - The seal records neither the journal pointers nor the ring offset of
+       the tail's first byte. A whole ring taken from a start in the middle
+       of a KiB holds the newest bytes ahead of the oldest in its first KiB,
+       and a truncated tail starts in the middle of a record.
+     - medium
+     - None in the seal format, which is that of the release. Firmware must
+       find the order and the boundaries of the records from its own record
+       format.
+     - none
+     - open
