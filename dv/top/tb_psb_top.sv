@@ -626,6 +626,7 @@ module tb_psb_top;
   `include "psb_walk_tests.svh"
   `include "psb_measure_tests.svh"
   `include "psb_retry_tests.svh"
+  `include "psb_command_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -737,7 +738,9 @@ module tb_psb_top;
       "retry_default_kept",
       "retry_seal_replaced",
       "retry_drifted_entries",
-      "measure_resume_drift"
+      "measure_resume_drift",
+      "arm_fault_wait",
+      "apb_reset_cross"
   };
 
 `ifdef PSB_NETLIST
@@ -889,5 +892,7 @@ module tb_psb_top;
   `PSB_TEST(retry_seal_replaced)
   `PSB_TEST(retry_drifted_entries)
   `PSB_TEST(measure_resume_drift)
+  `PSB_TEST(arm_fault_wait)
+  `PSB_TEST(apb_reset_cross)
 
 endmodule

@@ -12,6 +12,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
 	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh \
 	dv/top/psb_retry_tests.svh dv/top/top.mk \
+	dv/top/psb_command_tests.svh \
 	dv/top/cold_tests.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -571,3 +572,15 @@ POWER_CUT_DRIFT_NEED ?= 298
 
 power-cut-drift: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call power_cut_run,$(POWER_CUT_DRIFT_TRIALS),$(POWER_CUT_JOBS),$(POWER_CUT_DRIFT_NEED),140,power_cut_drift,+retry_drift)
+
+# ARM against a fault qualified while it waits for the pool total, and APB
+# transfers whose access phase meets a reset
+TOP_COMMAND_TESTS := arm_fault_wait apb_reset_cross
+TOP_TESTS += $(addprefix top-,$(TOP_COMMAND_TESTS))
+.PHONY: $(addprefix top-,$(TOP_COMMAND_TESTS))
+
+top-arm_fault_wait: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,arm_fault_wait,small,125,+timeout=3000000)
+
+top-apb_reset_cross: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,apb_reset_cross,small,126,+timeout=200000)
