@@ -1217,9 +1217,10 @@ its constraints. The rest came from the review of the rules that mend them.
      - The mode, the wcq sweep and the power state are taken in the cycle in
        which the ARM is decided, after the fault has been handled, which
        gives ``POWER_NOT_OK``.
-     - none at the ports. The sequencer holds every command while a fault is
-       handled (``a_arm_checks`` in ``psb_seq_cmd``)
-     - open
+     - top ``arm_fault_wait`` (the fault placed in each cycle from 4 before
+       to 12 after the ``CMD`` write, behind a ``CHAN_ENABLE`` and a
+       ``POOL_COUNT`` write)
+     - passes
    * - 94
      - A reset while an ARM waits clears ``CMD_STATUS`` to zero, which the
        documented polling reads as armed.
@@ -1239,6 +1240,16 @@ its constraints. The rest came from the review of the rules that mend them.
      - none (text)
      - fixed
    * - 96
+     - A write whose setup cycle is the cycle before a reset. The master
+       holds PSEL and PENABLE through the reset, and the text said nothing of
+       a transfer whose access phase meets one.
+     - medium
+     - Such a transfer is served as if its setup cycle were the last reset
+       cycle: one wait state, then a normal completion on the state after
+       the reset.
+     - top ``apb_reset_cross`` (writes and a read, resets of 1 and 3 cycles)
+     - passes
+   * - 97
      - The seal records neither the journal pointers nor the ring offset of
        the tail's first byte. A whole ring taken from a start in the middle
        of a KiB holds the newest bytes ahead of the oldest in its first KiB,

@@ -22,18 +22,20 @@ read, as in the flop model. Lint, elab and simulation never see the macros.
 the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 ``large_dump``.
 
-The figures below come from a ``make synth`` run on the RTL of read retry,
-which took 17 minutes (Yosys 16.4 minutes on one core at a peak of 1.5 GB)
-beside two layouts and simulations. The RTL of the resume walk across all
-dies gave 455,945 cells, 121 of them macros, 162,540 µm² and +358.2 ps on
-the same worst path, and the release RTL 398,639 cells, 119 of them macros,
-and +358.2 ps.
+The figures below come from a ``make synth`` run on the current RTL, with
+the journal tail, the ARM wait and the outputs gated in reset, which took
+44 minutes (Yosys 37.9 minutes at a peak of 1.5 GB) beside two layouts and
+simulations. The RTL of read retry
+gave 475,880 cells, 126 of them macros, and +343.0 ps on the same worst
+path, the RTL of the resume walk across all dies 455,945 cells, 121 of them
+macros, 162,540 µm² and +358.2 ps, and the release RTL 398,639 cells, 119
+of them macros, and +358.2 ps.
 
 ======================== ======================== ==============================================
 Figure                   Target                   Measured
 ======================== ======================== ==============================================
-Whole large build        fits the flow, memories  475,880 cells, 126 of them macros, 168,628 µm²
-                         in macros                of which 102,922 µm² in macros
+Whole large build        fits the flow, memories  472,234 cells, 126 of them macros, 166,605 µm²
+                         in macros                of chip area in ``synth_stat.txt``
 ======================== ======================== ==============================================
 
 The slacks are at the slow corner (WC, 0.63 V, 100 C) and 320 MHz, before
@@ -50,12 +52,15 @@ slow corner uses as it is.
      - Slack
      - From and to
    * - any path, also the worst input path
-     - +343.0 ps
-     - ``i_paddr[0]`` to ``u_regs.u_log`` ``dropped_r[14]``
+     - +360.7 ps
+     - ``i_paddr[0]`` to ``u_regs.u_log`` ``dropped_r[6]``
    * - register to register
-     - +1,065.2 ps
+     - +1,030.9 ps
      - ``u_fq.u_place`` ``table_waddr[2]`` to ``u_fq.u_place.u_die``
        ``o_free_pages[10]``
+   * - the power-good route, held to one period
+     - +3,078.1 ps
+     - ``i_pwr_good[1]`` to ``u_pwrmon.u_sync`` ``stage_r[1]``
    * - to an output
      - +1,100.2 ps
      - a ``u_fq.u_route`` flop to ``o_fw_tlast[8]``
@@ -64,20 +69,20 @@ slow corner uses as it is.
      - ``u_resume.u_fetch`` ``valid_r[41]`` to the write data of the
        ``u_resume.u_table`` manifest macro
    * - through the resume walk
-     - +1,712.9 ps
-     - ``u_resume.u_scan.u_walk`` ``die_state_r[1][1]`` to the walk's level
+     - +1,675.0 ps
+     - ``u_resume.u_scan.u_walk`` ``die_state_r[0][76]`` to the walk's level
        RAM (``u_level``), which stays in flops
    * - through fq's read table
-     - +1,124.3 ps
-     - ``i_fr_tvalid[8]`` to ``u_fq.u_read`` ``full_tag_r[6]``
+     - +1,129.3 ps
+     - ``i_fr_tvalid[7]`` to ``u_fq.u_read`` ``full_tag_r[0]``
    * - through the repeat-dump chain of ckpt
      - +1,924.9 ps
      - ``u_ckpt.u_chain``
    * - through the repeat-dump chain of seq
-     - +2,404.7 ps
+     - +2,406.1 ps
      - ``u_seq.u_chain``
    * - through the tag stream
-     - +1,949.0 ps
+     - +1,947.1 ps
      - ``u_rdma``, from ``tag_half_r`` to the ``g_lane[1].u_bchenc``
        remainder
 
@@ -143,7 +148,9 @@ is forced or initialized. The specification sets no minimum reset length,
 so ``i_rst_n`` is held low over a single rising edge. For the next 500
 cycles, with power good and every other input idle, the bench checks at
 each falling edge that these outputs are known and at the levels of the
-specification's clock and reset section:
+specification's clock and reset section. In the reset cycle, before the
+first clock edge and with every flop still unknown, it checks that all of
+them are low, as that section asks of every reset cycle.
 
 .. list-table::
    :header-rows: 1
@@ -167,10 +174,12 @@ A failure names the output and the first cycles in which it was wrong.
 
 The target is every control output known and at its reset level from the
 first cycle after reset. On the netlist of the ``make synth`` run above, all
-18 checked outputs were known and at level in all 500 cycles, and 8 of them
-were unknown before the reset edge. The compile took 49 s and the run 62 s,
-beside two layouts and a netlist build. The netlist of the walk across all
-dies gave the same result in 126 s, the run 68 of them. On the release netlist the compile took 38 s and the
+18 checked outputs were low in the reset cycle before the first edge, and
+known and at level in all 500 cycles after it. The compile took 193 s and
+the run 193 s, beside two layouts. The netlists of read retry and of the
+walk across all dies passed the checks after reset, when the bench did not
+yet check the reset cycle, and 8 of the outputs were then unknown before
+the first edge. On the release netlist the compile took 38 s and the
 run 44 s. An earlier build of this bench, run by hand with
 ``+reset_cycles=0``, failed with 16 outputs unknown in every cycle, so the
 check does see a netlist that is not reset.

@@ -41,8 +41,10 @@ while the unit is busy. There is no time-out.
 PREADY, PSLVERR and PRDATA are low outside the cycle that completes a
 transfer, and PREADY is low during reset. Accesses are served from the first
 cycle after reset. If the setup cycle of a transfer fell inside reset, the
-access phase gets one wait state and then completes normally. PPROT is
-ignored.
+access phase gets one wait state and then completes normally. A transfer
+whose access phase meets a reset is served in the same way, as if its setup
+cycle were the last reset cycle, so a write takes effect after the reset
+and a read returns the value after the reset. PPROT is ignored.
 
 Errors
 ~~~~~~

@@ -423,6 +423,11 @@ task automatic reset_cross_run(bit write, bit [15:0] addr, bit [31:0] data, int 
            cycle, label, cycle_text("r", longint'(done_at) - longint'(first_reset)), ready_after,
            waits, error, rdata);
   $display("[%0d] %s: cycles (R reset, S PSEL, E PENABLE, Y PREADY):%s", cycle, label, trace);
+
+  // served as if its setup cycle were the last reset cycle
+  if (ready_after != 1 || error)
+    tb_error($sformatf("%s: PREADY %0d cycles after the reset with PSLVERR %0d, expected 1 and 0",
+                       label, ready_after, error));
 endtask
 
 // What a register holds after the transfer, against the values it could take
@@ -456,6 +461,7 @@ task automatic test_apb_reset_cross();
     $display("apb_reset_cross: IRQ_ENABLE write, reset of %0d: PREADY %0d cycles after the reset, %0d wait states, PSLVERR %0d, reads back %h (%s)",
              holds[index], ready_after, waits, error, value,
              reset_cross_outcome(value, 32'h0000_0C00, 0, 32'h0000_0003));
+    if (value != 32'h0000_0C00) tb_error($sformatf("IRQ_ENABLE reads %h after the write", value));
 
     // GENERATION, reset value 1
     reset_cross_run(1, REG_GENERATION, 32'h0000_0077, holds[index], 32'h0000_0055, rdata, error,
@@ -464,6 +470,7 @@ task automatic test_apb_reset_cross();
     $display("apb_reset_cross: GENERATION write, reset of %0d: PREADY %0d cycles after the reset, %0d wait states, PSLVERR %0d, reads back %h (%s)",
              holds[index], ready_after, waits, error, value,
              reset_cross_outcome(value, 32'h0000_0077, 1, 32'h0000_0055));
+    if (value != 32'h0000_0077) tb_error($sformatf("GENERATION reads %h after the write", value));
 
     // GENERATION read, 0x55 before the reset
     reset_cross_run(0, REG_GENERATION, 0, holds[index], 32'h0000_0055, rdata, error, ready_after,
@@ -471,6 +478,7 @@ task automatic test_apb_reset_cross();
     $display("apb_reset_cross: GENERATION read, reset of %0d: PREADY %0d cycles after the reset, %0d wait states, PSLVERR %0d, PRDATA %h (%s)",
              holds[index], ready_after, waits, error, rdata,
              reset_cross_outcome(rdata, 32'hFFFF_FFFF, 1, 32'h0000_0055));
+    if (rdata != 32'h0000_0001) tb_error($sformatf("GENERATION read gave %h", rdata));
     u_apb.expect_read(REG_GENERATION, 1);
   end
 

@@ -174,10 +174,10 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the RTL with read retry | `make coverage` |
 | [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 proved equivalent, 2 waived, on the RTL with read retry. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
-| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 475,880 cells, 126 of them macros, on the RTL with read retry | `make synth` (outside CI) |
-| [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +343.0 ps, on the RTL with read retry | `make synth` (outside CI) |
+| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 472,234 cells, 126 of them macros, on the current RTL | `make synth` (outside CI) |
+| [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +360.7 ps, and +3,078.1 ps on the power-good route held to one period, on the current RTL | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
-| [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs known and at level in all 500 cycles, on the netlist of the RTL with read retry | `netlist-xstart` (outside CI) |
+| [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs low in the reset cycle before the first edge, and known and at level in all 500 cycles after it, on the netlist of the current RTL | `netlist-xstart` (outside CI) |
 | [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 29 min 16 s on eight cores on the RTL with read retry and its 101 test targets, with the machine to itself (28 min 51 s with 98 targets). 90 min 52 s on two cores, beside a layout in swap, 52 s over the target. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
 
 ## Layout
@@ -232,6 +232,6 @@ and each block's runs. Slacks are in picoseconds.
 | Formal proofs on yices | yices 2.7.0 gave false counterexamples on the 16-channel read table proof, which runs on bitwuzla. The other proofs run on yices and have not been cross-checked (`doc/formal.rst`) |
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
-| Journal order in a dump (review case 96) | the seal records neither the journal pointers nor the ring offset of the tail's first byte, so a whole ring taken from a start in the middle of a KiB holds its newest bytes ahead of its oldest in the first KiB, and firmware must order the records by its own record format |
+| Journal order in a dump (review case 97) | the seal records neither the journal pointers nor the ring offset of the tail's first byte, so a whole ring taken from a start in the middle of a KiB holds its newest bytes ahead of its oldest in the first KiB, and firmware must order the records by its own record format |
 | Host protocol errors in one cycle | `psb_fence` gives all the host protocol errors of one cycle a single `HOST_PROTOCOL` pulse, so two such errors in one cycle give one event, one count and one log entry, where the specification logs each. No test covers the case |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`). `make test` runs the test and reports the failure without failing |
