@@ -222,7 +222,7 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layouts of the flash queue with read retry | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command. Their rows are those of the walk across all dies |
+| Layouts of the flash queue on the current RTL | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command, nor on the current RTL, which adds the settling of the pool total to `psb_fq_pool` and gates the command valids and status readies with the reset. Their rows are those of the walk across all dies. `psb_fq_small` takes about 144 minutes at 18.6 GB, which did not fit beside the other layouts of these changes |
 | CI time with read retry | 29 min 16 s on eight cores with the machine to itself, 44 s inside the 30 minute target, with 101 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. That run did not have the three retry tests added last (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
