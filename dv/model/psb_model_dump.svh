@@ -20,6 +20,20 @@
       return (cfg.max_pages != 0) ? cfg.max_pages : cfg.entries / SLOTS + 256;
     endfunction
 
+    // Pool check of ARM over the enabled channels and the first dies
+    static function bit arm_pool_ok(model_cfg_t cfg, int pool_counts[MAX_CHANNELS][MAX_DIES],
+                                    bit [MAX_CHANNELS-1:0] chan_enable, int dies,
+                                    int pages_per_block);
+      longint pages;
+      pages = 0;
+      for (int chan = 0; chan < MAX_CHANNELS; chan++) begin
+        for (int die = 0; die < dies && die < MAX_DIES; die++) begin
+          if (chan_enable[chan]) pages += longint'(pool_counts[chan][die]) * pages_per_block;
+        end
+      end
+      return pages >= tag_pages_of(cfg) + (cfg.bitmap_len + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1;
+    endfunction
+
     // R = ENERGY_RESERVE + 4 * TAG_PAGES * e
     static function longint reserve_of(model_cfg_t cfg);
       return longint'(cfg.energy_reserve) + 4 * tag_pages_of(cfg) * longint'(cfg.energy_per_entry);
@@ -37,18 +51,31 @@
       return budget / cfg.energy_per_entry;
     endfunction
 
-    // Journal tail at the freeze, ends rounded out to 1 KiB
+    // Journal tail at the freeze, widened outward to whole KiB. An end just
+    // behind the start in the same KiB gives the whole ring.
     static function void journal_tail(model_cfg_t cfg, output bit [31:0] start,
                                       output bit [31:0] length, output bit truncated);
-      bit [31:0] finish;
+      longint unsigned size;
+      longint unsigned span;
+      longint unsigned widened;
+      longint unsigned finish;
+      size = cfg.journal_size;
       truncated = 0;
-      start  = cfg.journal_start & ~32'd1023;
-      finish = round_up_kib(cfg.journal_end) % cfg.journal_size;
-      if (cfg.journal_start == cfg.journal_end) length = cfg.journal_full ? cfg.journal_size : 0;
-      else length = (finish + cfg.journal_size - start) % cfg.journal_size;
-      if (length == 0 && cfg.journal_start != cfg.journal_end) length = cfg.journal_size;
+      start = cfg.journal_start & ~32'd1023;
+      if (cfg.journal_start == cfg.journal_end) span = cfg.journal_full ? size : 0;
+      else span = (longint'(cfg.journal_end) + size - cfg.journal_start) % size;
+      if (span == 0) begin
+        length = 0;
+        return;
+      end
+      widened = ((cfg.journal_start % 1024) + span + 1023) / 1024 * 1024;
+      if (widened > size) widened = size;
+      length = 32'(widened);
+
+      // Newest 2 MiB, up to the end rounded up as a ring offset
       if (length > JOURNAL_TAIL_MAX) begin
-        start = (finish + cfg.journal_size - JOURNAL_TAIL_MAX) % cfg.journal_size;
+        finish = round_up_kib(cfg.journal_end) % size;
+        start = 32'((finish + size - JOURNAL_TAIL_MAX) % size);
         length = JOURNAL_TAIL_MAX;
         truncated = 1;
       end
@@ -267,7 +294,8 @@
         page.valid_len = valid;
         for (int beat = 0; beat < valid / 8; beat++) begin
           bit [39:0] addr;
-          addr = cfg.journal_base + 40'((start + offset + 8 * beat) % cfg.journal_size);
+          addr = cfg.journal_base +
+              40'((longint'(start) + offset + 8 * beat) % cfg.journal_size);
           page.payload[beat] = dram_word(cfg.dram_seed, addr);
           if (dram_error(errors, addr, addr + 7)) page.poison[beat/SLOT_BEATS] = 1;
         end

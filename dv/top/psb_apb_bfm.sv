@@ -37,13 +37,16 @@ module psb_apb_bfm
   } request_t;
 
   typedef struct {
-    bit [31:0] data;
-    bit        error;
-    int        waits;
+    bit [31:0]       data;
+    bit              error;
+    int              waits;
+    longint unsigned setup;
   } result_t;
 
   int wait_limit = 100000;
   int wait_states;
+  longint unsigned setup_cycle;
+  longint unsigned current_setup;
   request_t requests[$];
   request_t current;
   result_t results[longint unsigned];
@@ -95,7 +98,7 @@ module psb_apb_bfm
           end
           default: ;
         endcase
-        results[served] = '{i_prdata, i_pslverr, waited};
+        results[served] = '{i_prdata, i_pslverr, waited, current_setup};
         served++;
         ->served_event;
         busy = 0;
@@ -113,6 +116,7 @@ module psb_apb_bfm
       request_t request;
       request = requests.pop_front();
       current = request;
+      current_setup = cycle + 1;
       o_psel <= 1;
       o_penable <= 0;
       o_pwrite <= request.write;
@@ -142,7 +146,31 @@ module psb_apb_bfm
     rdata = results[ticket].data;
     error = results[ticket].error;
     wait_states = results[ticket].waits;
+    setup_cycle = results[ticket].setup;
     results.delete(ticket);
+  endtask
+
+  // Writes queued together, so that each setup cycle follows the cycle that
+  // completed the write before it
+  task automatic write_burst(bit [15:0] addrs[$], bit [31:0] values[$], output bit errors[$],
+                             output longint unsigned setups[$], output int waits[$]);
+    longint unsigned first;
+    first = posted;
+    foreach (addrs[index]) begin
+      requests.push_back('{1, addrs[index], values[index], 4'hF, 0, CHECK_NONE, 0, 0});
+      posted++;
+    end
+    errors.delete();
+    setups.delete();
+    waits.delete();
+    if (addrs.size() == 0) return;
+    wait_served(first + addrs.size() - 1);
+    for (longint unsigned ticket = first; ticket < first + addrs.size(); ticket++) begin
+      errors.push_back(results[ticket].error);
+      setups.push_back(results[ticket].setup);
+      waits.push_back(results[ticket].waits);
+      results.delete(ticket);
+    end
   endtask
 
   // Checked transfers, kept small because every call site gets its own copy

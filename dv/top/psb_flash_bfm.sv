@@ -445,7 +445,7 @@ module psb_flash_bfm
         reading  = 1;
       end
 
-      o_cmd_ready <= stream.percent() >= flash_cmd_idle_pct;
+      o_cmd_ready <= stream.percent() >= flash_cmd_idle_pct && !flash_cmd_hold[CHAN];
       o_fw_tready <= stream.percent() >= flash_fw_idle_pct;
       if (statuses.size() != 0 && cycle >= statuses[0].due &&
           (o_sts_valid && !i_sts_ready || stream.percent() >= flash_sts_idle_pct)) begin

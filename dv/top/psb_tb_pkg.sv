@@ -283,6 +283,8 @@ package psb_tb_pkg;
   int flash_fw_idle_pct = 5;
   int flash_fr_idle_pct = 5;
   int flash_sts_idle_pct = 10;
+  // Channels whose command ready a test holds low
+  bit [MAX_CHANNELS-1:0] flash_cmd_hold;
   // Percentage of read statuses returned with the fail bit set, which
   // resume must ignore
   int flash_read_fail_pct = 0;

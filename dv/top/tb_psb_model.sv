@@ -55,6 +55,82 @@ module tb_psb_model;
     return count;
   endfunction
 
+  function automatic void expect_tail(string what, model_cfg_t cfg, bit [31:0] start,
+                                       bit [31:0] length, bit truncated);
+    bit [31:0] seen_start;
+    bit [31:0] seen_length;
+    bit seen_truncated;
+    psb_model::journal_tail(cfg, seen_start, seen_length, seen_truncated);
+    expect_value({what, ", tail start"}, seen_start, start);
+    expect_value({what, ", tail length"}, seen_length, length);
+    expect_value({what, ", truncated"}, seen_truncated, truncated);
+  endfunction
+
+  // Journal tails worked by hand from the pointers
+  function automatic void journal_cases();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+
+    // L = 65,136 from 5,720, widened to 66,560 and cut to the ring
+    cfg = chain_config();
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5320;
+    expect_tail("end behind the start in its KiB", cfg, 5120, 65536, 0);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("end behind the start, journal pages", dump.journal_pages, 4);
+    expect_value("end behind the start, seal word 2", dump.seal[2], {32'd1024, 32'd65536});
+    expect_value("end behind the start, page 3 offset", dump.pages[3].offset, 49152);
+    expect_value("end behind the start, page 3 length", dump.pages[3].valid_len, 16384);
+
+    // 407 + 108,388 bytes round up past the ring of 106 KiB
+    cfg.journal_size = 108544;
+    cfg.journal_start = 107927;
+    cfg.journal_end = 107771;
+    expect_tail("ring of 106 KiB", cfg, 107520, 108544, 0);
+    expect_value("ring of 106 KiB, journal pages", psb_model::journal_pages_of(cfg), 7);
+
+    // Start in the first KiB and end in the last, no wrap
+    cfg.journal_size = 65536;
+    cfg.journal_start = 300;
+    cfg.journal_end = 65000;
+    expect_tail("first KiB to last KiB", cfg, 0, 65536, 0);
+
+    // Ends in different KiB round outward
+    cfg.journal_start = 5720;
+    cfg.journal_end = 4000;
+    expect_tail("end a KiB behind the start", cfg, 5120, 64512, 0);
+    cfg.journal_start = 32'h2400;
+    cfg.journal_end = 32'h7401;
+    expect_tail("end just past a KiB", cfg, 32'h2400, 32'h5400, 0);
+
+    // Equal pointers
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5720;
+    expect_tail("equal pointers", cfg, 5120, 0, 0);
+    expect_value("equal pointers, journal pages", psb_model::journal_pages_of(cfg), 0);
+    cfg.journal_full = 1;
+    expect_tail("equal pointers, full", cfg, 5120, 65536, 0);
+
+    // A ring of 2 MiB + 64 KiB with the end 300 bytes behind the start keeps
+    // the 2 MiB that end at 1,050,624
+    cfg.journal_full = 0;
+    cfg.journal_size = 2162688;
+    cfg.journal_start = 1050000;
+    cfg.journal_end = 1049700;
+    expect_tail("end behind the start, ring over 2 MiB", cfg, 1116160, 2097152, 1);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("ring over 2 MiB, journal pages", dump.journal_pages, 128);
+    expect_value("ring over 2 MiB, seal word 1 truncated", dump.seal[1][32], 1);
+
+    // A tail of 3 MiB keeps its newest 2 MiB
+    cfg.journal_size = 32'h0040_0000;
+    cfg.journal_start = 32'h0000_1000;
+    cfg.journal_end = 32'h0031_0400;
+    expect_tail("tail of 3 MiB", cfg, 32'h0011_0400, 2097152, 1);
+  endfunction
+
   // Reserve, space and journal rules worked by hand for the small build
   // (two tag pages)
   function automatic void space_cases();
@@ -881,6 +957,7 @@ module tb_psb_model;
     end
 
     space_cases();
+    journal_cases();
     budget_cases();
     example_chain();
     resume_chain();

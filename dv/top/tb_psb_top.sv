@@ -597,14 +597,59 @@ module tb_psb_top;
       (!(psel && penable) |-> !pready) and (!pready |-> !pslverr && prdata == 0))
   else tb_fail("PREADY, PSLVERR or PRDATA high outside the cycle that completes a transfer");
 
-  // Nothing valid or ready while the block is held in reset
+  // Outputs that must be low in every reset cycle, the first one included.
+  // The check runs from time zero, so the power-up reset with random flop
+  // values is covered as well.
+  string reset_quiet_names[] = '{
+      "o_axi_arvalid",
+      "o_axi_rready",
+      "o_fc_cmd_valid",
+      "o_fc_sts_ready",
+      "o_fw_tvalid",
+      "o_fr_tready",
+      "o_adm_ready",
+      "o_cmp_ready",
+      "o_ack_valid",
+      "o_abn_ready",
+      "o_fl_ready",
+      "o_pready",
+      "o_shed_req",
+      "o_quiesce_req",
+      "o_cap_load",
+      "o_irq"
+  };
+  logic [15:0] reset_quiet_high;
+  assign reset_quiet_high = {
+    axi_arvalid,
+    axi_rready,
+    |fc_cmd_valid,
+    |fc_sts_ready,
+    |fw_tvalid,
+    |fr_tready,
+    adm_ready,
+    cmp_ready,
+    ack_valid,
+    abn_ready,
+    fl_ready,
+    pready,
+    |shed_req,
+    quiesce_req,
+    cap_load,
+    irq
+  };
+
+  function automatic string reset_quiet_text(logic [15:0] high);
+    string text;
+    text = "";
+    foreach (reset_quiet_names[index]) begin
+      if (high[15-index] !== 1'b0) text = {text, (text == "") ? "" : ", ", reset_quiet_names[index]};
+    end
+    return text;
+  endfunction
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !axi_arvalid && !axi_rready && fc_cmd_valid == 0 && fc_sts_ready == 0 && fw_tvalid == 0 &&
-      fr_tready == 0 && !adm_ready && !cmp_ready && !ack_valid && !abn_ready && !fl_ready &&
-      !pready)
-  else tb_fail("a valid or ready output is high during reset");
+  assert property (@(posedge clk) !rst_n |-> reset_quiet_high == 0)
+  else tb_fail($sformatf("%s high in a reset cycle", reset_quiet_text($sampled(reset_quiet_high))));
 
   // Watchdog
   longint unsigned timeout = 2_000_000;
@@ -626,6 +671,7 @@ module tb_psb_top;
   `include "psb_walk_tests.svh"
   `include "psb_measure_tests.svh"
   `include "psb_retry_tests.svh"
+  `include "psb_port_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
   // routine per test rather than one routine holding every test
@@ -737,7 +783,11 @@ module tb_psb_top;
       "retry_default_kept",
       "retry_seal_replaced",
       "retry_drifted_entries",
-      "measure_resume_drift"
+      "measure_resume_drift",
+      "journal_tail",
+      "arm_after_write",
+      "large_arm_after_write",
+      "reset_outputs"
   };
 
 `ifdef PSB_NETLIST
@@ -889,5 +939,9 @@ module tb_psb_top;
   `PSB_TEST(retry_seal_replaced)
   `PSB_TEST(retry_drifted_entries)
   `PSB_TEST(measure_resume_drift)
+  `PSB_TEST(journal_tail)
+  `PSB_TEST(arm_after_write)
+  `PSB_TEST(large_arm_after_write)
+  `PSB_TEST(reset_outputs)
 
 endmodule

@@ -11,7 +11,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	dv/top/psb_fault_tests.svh dv/top/psb_repeat_tests.svh dv/top/psb_large_tests.svh \
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
 	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh \
-	dv/top/psb_retry_tests.svh dv/top/top.mk \
+	dv/top/psb_retry_tests.svh dv/top/psb_port_tests.svh dv/top/top.mk \
 	dv/top/cold_tests.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -571,3 +571,22 @@ POWER_CUT_DRIFT_NEED ?= 298
 
 power-cut-drift: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call power_cut_run,$(POWER_CUT_DRIFT_TRIALS),$(POWER_CUT_JOBS),$(POWER_CUT_DRIFT_NEED),140,power_cut_drift,+retry_drift)
+
+# Journal tails whose end lies just behind the start, ARM right behind the
+# writes that change the pool total, and the outputs in the cycle a reset
+# falls in traffic
+TOP_PORT_TESTS := journal_tail arm_after_write reset_outputs
+TOP_TESTS += $(addprefix top-,$(TOP_PORT_TESTS)) top-large_arm_after_write
+.PHONY: $(addprefix top-,$(TOP_PORT_TESTS)) top-large_arm_after_write
+
+top-journal_tail: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,journal_tail,small,121,+timeout=3000000)
+
+top-arm_after_write: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,arm_after_write,small,122,+timeout=400000)
+
+top-reset_outputs: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,reset_outputs,small,123,+timeout=2000000)
+
+top-large_arm_after_write: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_arm_after_write,large,124,+timeout=400000)
