@@ -37,6 +37,10 @@ After reset, wcq clears its entry table in a sweep of
 ``ENTRIES`` cycles. Until the sweep ends ``o_adm_ready``, ``o_cmp_ready``,
 ``o_abn_ready`` and ``o_fl_ready`` stay low and ARM is refused with status
 ``NOT_READY``. APB accesses are served from the first cycle after reset.
+Of the four readies, only ``o_fl_ready`` rises when the sweep ends.
+``o_cmp_ready`` and ``o_abn_ready`` stay low until the first accepted ARM
+after reset, because the fence learns of the sweep's end only from that ARM,
+and ``o_adm_ready`` follows admission (see Admission).
 
 A reset is a full restart. The entry lists, tag tracker, pool cursors and
 dump state are lost, and the block comes up in IDLE with power not yet
@@ -56,7 +60,13 @@ interconnect's read path for the block together with it, or to deliver
 every remaining beat of the reads issued before the reset (at most 16
 reads) within ``ENTRIES`` cycles after the reset ends. Holding ``i_rst_n``
 low until the reads have returned does not work, because ``o_axi_rready``
-is low in reset and the beats cannot be taken.
+is low in reset and the beats cannot be taken. A reset also drops an
+``o_axi_arvalid`` that was waiting for ARREADY, so the read address path
+must be reset with the block whenever a read address can be pending.
+
+The host front end must be reset with the block too, or treat every write
+tag that has no acknowledgment yet as not admitted, because a reset drops a
+waiting ``o_ack_valid`` and the tag tracker with it.
 
 Port summary
 ------------
@@ -81,8 +91,9 @@ DRAM (AXI4 read master)
 ``o_axi_ar*`` and ``i_axi_r*`` follow AXI4 for reads only. ARID is the lane
 number, ARLEN gives exactly one 1 KiB burst (63 at 128 bits, 31 at 256 bits),
 ARSIZE is the full bus width and ARBURST is INCR. Every address is 1 KiB
-aligned. At most 16 reads are outstanding at any time. ``o_axi_rready`` is
-high in every cycle outside reset. RRESP other than OKAY on any beat poisons
+aligned. Cache entry e is the 4 KiB at ``CACHE_BASE`` + 4,096 e, read as four
+1 KiB bursts. At most 16 reads are outstanding at any time. ``o_axi_rready``
+is high in every cycle outside reset. RRESP other than OKAY on any beat poisons
 the cache slot (or journal or bitmap page) that the beat belongs to.
 
 Each lane reads into its own 8 KiB buffer of eight 1 KiB units. A unit is
@@ -195,6 +206,8 @@ Timing, with W the fault window: if the line goes low and stays low, and t0 is
 the first rising edge of ``i_clk`` at which the synchronizer's first flop
 captures the low level, the fault is qualified (``u_top.pwr_fault`` pulses for
 one cycle) no later than edge t0 + W + 3, which is inside the required W + 4.
+The route from the pin to that flop is held to one clock period in layout,
+which is the cycle that the W + 4 target leaves.
 A low pulse that the synchronizer samples low on at most W consecutive edges
 is never qualified, so any glitch shorter than W cycles is ignored. The same
 timing holds for the debounce window and power return. Zero windows are
@@ -208,10 +221,11 @@ arithmetic with 12 integer bits (no fraction bits). The first median output
    ``E = (CAP_COEFF * (y*y - V_DROPOUT*V_DROPOUT)) >> 8``
 
 in unsigned arithmetic, and zero when ``y <= V_DROPOUT``. It is valid once the
-filter has been loaded. If no sample arrives for ``STALE_TIMEOUT`` cycles the
-estimate holds its value, ``STALE`` is set and a stale event is logged. The
-next sample clears it. The latency from a sample to the estimate is at most 8
-cycles.
+filter has been loaded. While no sample arrives the estimate holds its value.
+``STALE`` sets, and a stale event is logged, in the cycle after
+``STALE_TIMEOUT`` consecutive cycles without a strobe, counted from reset
+until the first sample. The next sample clears it. The latency from a sample
+to the estimate is at most 8 cycles.
 
 Capacitor health test
 ~~~~~~~~~~~~~~~~~~~~~
@@ -385,10 +399,14 @@ Firmware writes a command to the ``CMD`` register. The result appears in
 ``CMD_STATUS``. A refused command changes nothing and logs a refused-command
 event. ARM is decided on the registers and the pool window as every
 transfer before the ``CMD`` write left them, even when that write follows
-the last of them at once. The pool total behind ``POOL_OK`` takes a few
-cycles to follow a write of ``CHAN_ENABLE``, ``DIES``, ``PAGES_PER_BLOCK``,
-``BITMAP_LEN`` or the pool window, and an ARM waits for it with
-``CMD_STATUS.BUSY`` set.
+the last of them at once. The pool total behind ``POOL_OK`` follows a write
+of ``CHAN_ENABLE``, ``DIES``, ``PAGES_PER_BLOCK``, ``BITMAP_LEN`` or the
+pool window within 6 cycles of the cycle in which that write's transfer
+ends, and an ARM waits for it with
+``CMD_STATUS.BUSY`` set. The mode, the wcq sweep and the power state are
+those of the cycle in which the ARM is decided, so a fault qualified while
+an ARM waits is handled first and the ARM is then refused with
+``POWER_NOT_OK``.
 
 =========== ================================================================
 Command     Accepted when
@@ -749,7 +767,8 @@ W15         CRC-32C of the 120 bytes of W0 to W14        CRC-32C of the payload
 =========== ============================================ =====================
 
 Slot poison s is set when any DRAM beat of payload beats 512s to 512s+511
-returned an error. Fields of slots that are not valid are zero.
+returned an error. The host tag, entry index and stamp of a slot that is not
+valid are zero.
 
 ================== ========= ===================== ===================================
 Page type          Type code Payload               Header
@@ -759,13 +778,15 @@ data               1         slot s is the 4 KiB   slot fields, offset 0, valid
                              s, zeros for unused
                              slots
 journal            2         journal tail bytes    offset in the dumped tail, valid
-                             from the offset,      length, no slots
-                             zero after the valid
-                             length
+                             from the offset,      length, no slots, but slot poison
+                             zero after the valid  s marks payload beats 512s to
+                             length                512s + 511 read with a DRAM error
 bitmap             3         bitmap bytes from     offset in the bitmap, valid
-                             the offset            length, no slots
-seal               4         seal payload          sequence number N, valid length
-                                                   16,384, no slots
+                             the offset, zero      length, no slots, but slot poison
+                             after the valid       s marks payload beats 512s to
+                             length                512s + 511 read with a DRAM error
+seal               4         seal payload          sequence number N, offset 0, valid
+                                                   length 16,384, no slots
 tag                5         host tags of 1,024    offset 16,384j in the tag table,
                              entries               valid length 16,384, no slots
 ================== ========= ===================== ===================================
@@ -781,17 +802,21 @@ multiple of 1 KiB). At the freeze the tail is snapshotted. It holds the L
 bytes from ``JOURNAL_START`` forward, where L is ``(JOURNAL_END -
 JOURNAL_START) mod JOURNAL_SIZE``, or the whole ring when the two pointers
 are equal and ``JOURNAL_FULL`` is set. Equal pointers with ``JOURNAL_FULL``
-clear give an empty tail and no journal page. The tail is taken whole and
-widened outward to 1 KiB: it starts at ``JOURNAL_START`` rounded down, it
-ends at its last byte's KiB rounded up, and its length is
-``(JOURNAL_START mod 1,024) + L`` rounded up to 1 KiB, but never more than
-``JOURNAL_SIZE``. An end just behind the start therefore gives the whole
-ring. With a ring of 65,536 bytes, a start of 5,720 and an end of 5,320 give
-L = 65,136 and a tail of 65,536 bytes from offset 5,120, in four journal
-pages. A tail longer than 2 MiB keeps its newest 2 MiB, which end at the
-widened end (the end rounded up, as a ring offset), and is marked truncated.
-Journal page j covers tail bytes 16,384j onward (DRAM ring offset ``(start
-+ 16,384j) mod size``, wrapping, where start is the tail's start). The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
+clear give an empty tail and no journal page. A tail that is not empty is
+taken whole and widened outward to 1 KiB. It starts at ``JOURNAL_START``
+rounded down, its newest byte lies in the KiB below its end, which is
+``JOURNAL_START`` + L rounded up to 1 KiB, and its length is the distance
+between the two, but never more than ``JOURNAL_SIZE``. These sums are
+computed without wrapping at 2^32. An end just behind the start therefore
+gives the whole ring, from the start rounded down. With a ring of 65,536
+bytes, a start of 5,720 and an end of 5,320 give L = 65,136 and a tail of
+65,536 bytes from offset 5,120, in four journal pages. A tail whose widened
+length is above 2 MiB keeps the 2 MiB that end at its end (as a ring
+offset) and is marked truncated. With a ring of 3 MiB, a start of 5,720 and
+an end of 5,320, the dumped 2 MiB start at ring offset 6,144 + 1 MiB and end
+at 6,144. Journal page j covers tail bytes 16,384j onward (DRAM ring offset
+``(start + 16,384j) mod size``, wrapping, where start is the tail's start).
+The bitmap is ``BITMAP_LEN`` bytes at ``BITMAP_BASE`` (a multiple
 of 1 KiB, at most 64 KiB). A JOURNAL budget that expires cuts the journal
 pages as given under Phase budgets.
 
@@ -876,9 +901,11 @@ truncated, so the bitmap and tag pages keep their room.
 ARM is refused with ``EMPTY_POOL`` when the ordinary pool pages (every
 die's ``POOL_COUNT`` times ``PAGES_PER_BLOCK``, over the enabled channels
 and dies) are fewer than ``TAG_PAGES`` plus the bitmap pages
-(``BITMAP_LEN`` / 16,384 rounded up) plus 1. Together with the journal rule
-this keeps room for the bitmap and tag pages when no program fails, and a
-failed program can fall back on the reserve blocks.
+(``BITMAP_LEN`` / 16,384 rounded up) plus 1, or when fewer than two valid
+reserve blocks lie on different dies of enabled channels below ``DIES``.
+Together with the journal rule this keeps room for the bitmap and tag pages
+when no program fails, and a failed program can fall back on the reserve
+blocks.
 
 Placement
 ~~~~~~~~~
@@ -973,7 +1000,8 @@ The candidate is G first. Its seal copies are read in full, one at a time,
 until one passes. A copy *passes* when every codeword decodes, the header
 magic and CRC are good, the type is seal, the generation is the candidate's,
 the payload CRC after correction equals the header's, the payload's seal
-magic, generation and N are good, and its links are well formed: L from 1
+magic and generation are good and its N is below ``MAX_PAGES`` and equal to
+the header's sequence number, and its links are well formed: L from 1
 to 4, link 0 starts at 0, first sequence numbers strictly increase and stay
 at or below N, generations strictly increase, and link L - 1 has the
 candidate's generation.

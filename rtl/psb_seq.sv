@@ -18,6 +18,7 @@ module psb_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_cfg_ok,
     input logic i_pool_ok,
+    input logic i_pool_settled,
     input logic i_config_write,
     input logic [GEN_W-1:0] i_resume_newest,
 
@@ -187,6 +188,7 @@ module psb_seq
       .i_cfg_ok       (i_cfg_ok),
       .i_generation_ok(generation_ok),
       .i_pool_ok      (i_pool_ok),
+      .i_pool_settled (i_pool_settled),
       .o_accept       (cmd_accept),
       .o_command      (cmd_r),
       .o_refused      (cmd_refused)
@@ -548,8 +550,8 @@ module psb_seq
   assign o_mode           = mode_r;
   assign o_flush_hold     = !(mode_r inside {MODE_IDLE, MODE_ARMED, MODE_RESUME});
   assign o_health_enable  = (mode_r inside {MODE_IDLE, MODE_ARMED});
-  assign o_shed_req       = shed_r;
-  assign o_quiesce_req    = quiesce_r;
+  assign o_shed_req       = {SHED_DOMAINS{i_rst_n}} & shed_r;
+  assign o_quiesce_req    = i_rst_n && quiesce_r;
   assign o_ck_cmd_valid   = ck_valid_r;
   assign o_ck_cmd         = ck_cmd_r;
   assign o_ck_repeat      = ck_repeat_r;
@@ -600,6 +602,13 @@ module psb_seq
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
   else $error("psb_seq handshake output high in reset");
+
+  property p_requests_low_in_reset;
+    @(posedge i_clk) !i_rst_n |-> (o_shed_req == '0) && !o_quiesce_req;
+  endproperty
+  a_requests_low_in_reset :
+  assert property (p_requests_low_in_reset)
+  else $error("psb_seq shed or quiesce request high in reset");
 
   property p_one_mode;
     @(posedge i_clk) disable iff (!i_rst_n) mode_r inside {[MODE_IDLE : MODE_SEALED]};
