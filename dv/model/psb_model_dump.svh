@@ -20,18 +20,29 @@
       return (cfg.max_pages != 0) ? cfg.max_pages : cfg.entries / SLOTS + 256;
     endfunction
 
-    // Pool check of ARM over the enabled channels and the first dies
+    // Pool check of ARM over the enabled channels and the first dies. The
+    // reserve words are those of the pool window, and two valid ones must
+    // lie on different dies.
     static function bit arm_pool_ok(model_cfg_t cfg, int pool_counts[MAX_CHANNELS][MAX_DIES],
-                                    bit [MAX_CHANNELS-1:0] chan_enable, int dies,
-                                    int pages_per_block);
+                                    bit [31:0] reserves[4], bit [MAX_CHANNELS-1:0] chan_enable,
+                                    int dies, int pages_per_block);
       longint pages;
+      bit reserve_die[int];
       pages = 0;
       for (int chan = 0; chan < MAX_CHANNELS; chan++) begin
         for (int die = 0; die < dies && die < MAX_DIES; die++) begin
           if (chan_enable[chan]) pages += longint'(pool_counts[chan][die]) * pages_per_block;
         end
       end
-      return pages >= tag_pages_of(cfg) + (cfg.bitmap_len + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1;
+      foreach (reserves[index]) begin
+        int chan;
+        int die;
+        chan = reserves[index][19:16];
+        die  = reserves[index][13:12];
+        if (reserves[index][31] && chan_enable[chan] && die < dies) reserve_die[4*chan+die] = 1;
+      end
+      return pages >= tag_pages_of(cfg) + (cfg.bitmap_len + PAYLOAD_BYTES - 1) / PAYLOAD_BYTES + 1 &&
+          reserve_die.num() >= 2;
     endfunction
 
     // R = ENERGY_RESERVE + 4 * TAG_PAGES * e

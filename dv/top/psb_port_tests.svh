@@ -155,6 +155,7 @@ typedef struct {
   int pages_per_block;
   bit [31:0] bitmap_len;
   int counts[MAX_CHANNELS][MAX_DIES];
+  bit [31:0] reserves[4];
 } arm_pool_t;
 
 typedef struct {
@@ -183,6 +184,8 @@ function automatic void arm_apply(ref arm_pool_t pool, input arm_write_t write);
       word = (int'(write.addr) - int'(POOL_BASE)) / 4;
       if (write.addr >= POOL_BASE && word >= 1024 && word < 1024 + 4 * MAX_CHANNELS)
         pool.counts[(word-1024)/4][(word-1024)%4] = int'(write.value);
+      if (write.addr >= POOL_BASE && word >= 1088 && word < 1092)
+        pool.reserves[word-1088] = write.value;
     end
   endcase
 endfunction
@@ -191,12 +194,13 @@ function automatic bit arm_pool_expected(arm_pool_t pool);
   model_cfg_t check;
   check = cfg;
   check.bitmap_len = pool.bitmap_len;
-  return psb_model::arm_pool_ok(check, pool.counts, pool.chan_enable, pool.dies,
+  return psb_model::arm_pool_ok(check, pool.counts, pool.reserves, pool.chan_enable, pool.dies,
                                 pool.pages_per_block);
 endfunction
 
 // From a reset: one page per block, no bitmap, the blocks listed, every
-// other die empty and reserve blocks on channels 0, 2 and 3. The earlier
+// other die empty and reserve blocks on channel 0 die 1, channel 2 die 0
+// and channel 3 die 2. The earlier
 // writes settle before the ARM. The last writes and the CMD write then go
 // out back to back, each setup cycle right after the cycle that completed
 // the transfer before it.
@@ -235,10 +239,13 @@ task automatic arm_case(string label, arm_blocks_t blocks[$], arm_write_t earlie
     u_apb.write(pool_count_addr(chan, die), blocks[index].count);
     pool.counts[chan][die] = blocks[index].count;
   end
-  u_apb.write(pool_reserve_addr(0), 32'h8000_0000 | (0 << 16) | (1 << 12) | 900);
-  u_apb.write(pool_reserve_addr(1), 32'h8000_0000 | (2 << 16) | (0 << 12) | 901);
-  u_apb.write(pool_reserve_addr(2), 32'h8000_0000 | (3 << 16) | (2 << 12) | 902);
-  u_apb.write(pool_reserve_addr(3), 0);
+  pool.reserves = '{
+      32'h8000_0000 | (0 << 16) | (1 << 12) | 900,
+      32'h8000_0000 | (2 << 16) | (0 << 12) | 901,
+      32'h8000_0000 | (3 << 16) | (2 << 12) | 902,
+      0
+  };
+  foreach (pool.reserves[reserve]) u_apb.write(pool_reserve_addr(reserve), pool.reserves[reserve]);
   foreach (earlier[index]) begin
     u_apb.write(earlier[index].addr, earlier[index].value);
     arm_apply(pool, earlier[index]);
@@ -284,7 +291,8 @@ endtask
 
 // Pool pages of two blocks on channel 0 die 0 and one elsewhere cover the
 // tag pages and the seal, and two blocks alone do not. Each write just
-// before the ARM flips the answer.
+// before the ARM flips the answer, and so does each write that leaves fewer
+// than two reserve blocks on enabled dies.
 task automatic test_arm_after_write();
   arm_blocks_t blocks[$];
   arm_write_t none[$];
@@ -303,6 +311,15 @@ task automatic test_arm_after_write();
            '{arm_write(REG_CHAN_ENABLE, all)}, 1);
   arm_case("bitmap page added at once", blocks, none, '{arm_write(REG_BITMAP_LEN, 1024)});
   arm_case("pool count cleared at once", blocks, none, '{arm_write(pool_count_addr(1, 0), 0)});
+
+  // Reserve blocks left on channels 0 and 2 only
+  arm_case("reserve channel disabled at once", blocks, '{arm_write(pool_reserve_addr(2), 0)},
+           '{arm_write(REG_CHAN_ENABLE, all & ~32'h4)});
+  arm_case("reserve channel enabled at once", blocks,
+           '{arm_write(pool_reserve_addr(2), 0), arm_write(REG_CHAN_ENABLE, all & ~32'h4)},
+           '{arm_write(REG_CHAN_ENABLE, all)}, 1);
+  arm_case("reserve cleared at once", blocks, '{arm_write(pool_reserve_addr(2), 0)},
+           '{arm_write(pool_reserve_addr(1), 0)});
 
   blocks = '{'{0, 0, tag}, '{1, 3, 1}};
   arm_case("die 3 dropped at once", blocks, none, '{arm_write(REG_DIES, 3)});
@@ -327,7 +344,7 @@ endtask
 // set up in the first cycle after it.
 task automatic reset_in_traffic(string label);
   longint unsigned first;
-  logic [15:0] high;
+  logic [17:0] high;
   bit [31:0] value;
   bit error;
 

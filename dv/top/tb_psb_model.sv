@@ -124,11 +124,58 @@ module tb_psb_model;
     expect_value("ring over 2 MiB, journal pages", dump.journal_pages, 128);
     expect_value("ring over 2 MiB, seal word 1 truncated", dump.seal[1][32], 1);
 
+    // A ring of 3 MiB with the end just behind the start dumps the 2 MiB
+    // from 6,144 + 1 MiB to 6,144
+    cfg.journal_size = 32'h0030_0000;
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5320;
+    expect_tail("end behind the start, ring of 3 MiB", cfg, 6144 + 32'h0010_0000, 2097152, 1);
+
     // A tail of 3 MiB keeps its newest 2 MiB
     cfg.journal_size = 32'h0040_0000;
     cfg.journal_start = 32'h0000_1000;
     cfg.journal_end = 32'h0031_0400;
     expect_tail("tail of 3 MiB", cfg, 32'h0011_0400, 2097152, 1);
+  endfunction
+
+  // ARM's pool check for the small build: two tag pages, the bitmap pages
+  // and the seal, and reserve blocks on two different enabled dies
+  function automatic void arm_pool_cases();
+    model_cfg_t cfg;
+    int counts[MAX_CHANNELS][MAX_DIES];
+    bit [31:0] reserves[4];
+    bit [MAX_CHANNELS-1:0] all;
+
+    cfg = chain_config();
+    cfg.bitmap_len = 0;
+    all = 16'h00FF;
+    foreach (counts[chan, die]) counts[chan][die] = 0;
+    counts[0][0] = 2;
+    counts[1][0] = 1;
+    reserves = '{32'h8000_1384, 32'h8002_0385, 0, 0};
+    expect_value("three pages", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("channel 1 off", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h2, 4, 1),
+                 0);
+    expect_value("two pages a block", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h2,
+                                                             4, 2), 1);
+    cfg.bitmap_len = 1024;
+    expect_value("a bitmap page", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    cfg.bitmap_len = 0;
+    counts[1][0] = 0;
+    counts[1][3] = 1;
+    expect_value("block on die 3", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("three dies", psb_model::arm_pool_ok(cfg, counts, reserves, all, 3, 1), 0);
+    counts[1][0] = 1;
+    expect_value("reserve channel off", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h4,
+                                                               4, 1), 0);
+    reserves[1] = 32'h8000_1385;
+    expect_value("reserves on one die", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    reserves[1] = 32'h0002_0385;
+    expect_value("reserve not valid", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    reserves[1] = 32'h8003_2386;
+    expect_value("reserve on die 2", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("reserve on die 2 of two", psb_model::arm_pool_ok(cfg, counts, reserves, all, 2, 1),
+                 0);
   endfunction
 
   // Reserve, space and journal rules worked by hand for the small build
@@ -958,6 +1005,7 @@ module tb_psb_model;
 
     space_cases();
     journal_cases();
+    arm_pool_cases();
     budget_cases();
     example_chain();
     resume_chain();

@@ -597,9 +597,10 @@ module tb_psb_top;
       (!(psel && penable) |-> !pready) and (!pready |-> !pslverr && prdata == 0))
   else tb_fail("PREADY, PSLVERR or PRDATA high outside the cycle that completes a transfer");
 
-  // Outputs that must be low in every reset cycle, the first one included.
-  // The check runs from time zero, so the power-up reset with random flop
-  // values is covered as well.
+  // Outputs that must be low in every reset cycle, the first one included,
+  // with PSLVERR and PRDATA low because no transfer completes in reset. The
+  // check runs from time zero, so the power-up reset with random flop values
+  // is covered as well.
   string reset_quiet_names[] = '{
       "o_axi_arvalid",
       "o_axi_rready",
@@ -613,12 +614,14 @@ module tb_psb_top;
       "o_abn_ready",
       "o_fl_ready",
       "o_pready",
+      "o_pslverr",
+      "o_prdata",
       "o_shed_req",
       "o_quiesce_req",
       "o_cap_load",
       "o_irq"
   };
-  logic [15:0] reset_quiet_high;
+  logic [17:0] reset_quiet_high;
   assign reset_quiet_high = {
     axi_arvalid,
     axi_rready,
@@ -632,17 +635,20 @@ module tb_psb_top;
     abn_ready,
     fl_ready,
     pready,
+    pslverr,
+    |prdata,
     |shed_req,
     quiesce_req,
     cap_load,
     irq
   };
 
-  function automatic string reset_quiet_text(logic [15:0] high);
+  function automatic string reset_quiet_text(logic [17:0] high);
     string text;
     text = "";
     foreach (reset_quiet_names[index]) begin
-      if (high[15-index] !== 1'b0) text = {text, (text == "") ? "" : ", ", reset_quiet_names[index]};
+      if (high[17-index] !== 1'b0)
+        text = {text, (text == "") ? "" : ", ", reset_quiet_names[index]};
     end
     return text;
   endfunction
