@@ -677,6 +677,7 @@ module tb_psb_top;
   `include "psb_walk_tests.svh"
   `include "psb_measure_tests.svh"
   `include "psb_retry_tests.svh"
+  `include "psb_command_tests.svh"
   `include "psb_port_tests.svh"
 
   // Each test runs from its own process, so the simulator builds one
@@ -790,6 +791,8 @@ module tb_psb_top;
       "retry_seal_replaced",
       "retry_drifted_entries",
       "measure_resume_drift",
+      "arm_fault_wait",
+      "apb_reset_cross",
       "journal_tail",
       "arm_after_write",
       "large_arm_after_write",
@@ -945,6 +948,8 @@ module tb_psb_top;
   `PSB_TEST(retry_seal_replaced)
   `PSB_TEST(retry_drifted_entries)
   `PSB_TEST(measure_resume_drift)
+  `PSB_TEST(arm_fault_wait)
+  `PSB_TEST(apb_reset_cross)
   `PSB_TEST(journal_tail)
   `PSB_TEST(arm_after_write)
   `PSB_TEST(large_arm_after_write)
