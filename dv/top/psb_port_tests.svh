@@ -138,12 +138,16 @@ task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] 
 endtask
 
 // End just behind the start in its own KiB, in a ring of 64 KiB, in one of
-// 106 KiB and in one above 2 MiB, and a tail from the first KiB to the last
+// 106 KiB and in one above 2 MiB, a tail from the first KiB to the last,
+// equal pointers, and 2 MiB from 1 byte into a KiB, which widen past 2 MiB
 task automatic test_journal_tail();
   journal_tail_run("end 400 bytes behind the start", 701, 65536, 5720, 5320, 4, 0);
   journal_tail_run("ring of 106 KiB", 702, 108544, 107927, 107771, 7, 0);
   journal_tail_run("ring over 2 MiB", 703, 2162688, 1050000, 1049700, 128, 1);
   journal_tail_run("first KiB to last KiB", 704, 65536, 300, 65000, 4, 0);
+  journal_tail_run("equal pointers", 705, 65536, 5720, 5720, 0, 0);
+  journal_tail_run("2 MiB from 1 byte into a KiB", 706, 32'h0040_0000, 1025, 1025 + 2097152, 128,
+                   1);
 endtask
 
 // ARM right behind a configuration write

@@ -131,6 +131,13 @@ module tb_psb_model;
     cfg.journal_end = 5320;
     expect_tail("end behind the start, ring of 3 MiB", cfg, 6144 + 32'h0010_0000, 2097152, 1);
 
+    // Exactly 2 MiB from 1 byte into a KiB widen to 2 MiB + 1 KiB and lose
+    // their first KiB
+    cfg.journal_size = 32'h0040_0000;
+    cfg.journal_start = 1025;
+    cfg.journal_end = 1025 + 2097152;
+    expect_tail("2 MiB from 1 byte into a KiB", cfg, 2048, 2097152, 1);
+
     // A tail of 3 MiB keeps its newest 2 MiB
     cfg.journal_size = 32'h0040_0000;
     cfg.journal_start = 32'h0000_1000;
