@@ -24,9 +24,12 @@ endtask
 
 // One first dump with the given ring and pointers. The journal pages, the
 // DRAM reads they made, the seal words and the log go against the model,
-// and the model against the page count and cut worked by hand.
+// and the model against the page count and cut worked by hand. A nonzero
+// budget must run out after the first journal page and before the last,
+// and the model takes the pages issued from the seal.
 task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] size,
-                                bit [31:0] start, bit [31:0] finish, int pages, bit truncated);
+                                bit [31:0] start, bit [31:0] finish, int pages, bit truncated,
+                                input int budget = 0);
   int used[$];
   model_entry_t entries[$];
   model_dump dump;
@@ -41,6 +44,7 @@ task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] 
   bit cut;
   int found;
   int count;
+  int issued;
 
   dump_knobs();
   default_config();
@@ -53,6 +57,7 @@ task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] 
   bring_up();
   write_config();
   load_pool();
+  if (budget != 0) u_apb.write(REG_JOURNAL_BUDGET, budget);
   u_apb.write(REG_IRQ_ENABLE, 32'h0000_0C00);
   wait_sweep();
   arm();
@@ -65,21 +70,31 @@ task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] 
   u_dram.ar_record_on = 0;
   wait_cycles(80);
 
-  dump = psb_model::predict_dump(cfg, entries, dram_errors);
   psb_model::journal_tail(cfg, tail_start, tail_length, cut);
   $display("[%0d] %s: ring %0d, pointers %0d to %0d, tail of %0d bytes from %0d%s, sealed after %0d cycles",
            cycle, label, size, start, finish, tail_length, tail_start,
            either(cut, ", truncated", ""), cycles);
-  if (dump.journal_pages != pages || dump.journal_truncated != truncated)
+  if (psb_model::journal_pages_of(cfg) != pages || cut != truncated)
     tb_error($sformatf("%s: the model gives %0d journal pages, truncated %0d, worked by hand %0d and %0d",
-                       label, dump.journal_pages, dump.journal_truncated, pages, truncated));
+                       label, psb_model::journal_pages_of(cfg), cut, pages, truncated));
+  if (!budget_seal(generation, seal)) tb_fail($sformatf("%s: no seal on flash", label));
+  if (budget != 0) begin
+    issued = payload_word(seal, 5) [31:0];
+    $display("[%0d] %s: JOURNAL budget of %0d cycles, %0d of %0d journal pages issued", cycle,
+             label, budget, issued, pages);
+    if (issued == 0 || issued >= pages)
+      tb_error($sformatf("%s: the budget left %0d of %0d journal pages, the case needs a cut after the first",
+                         label, issued, pages));
+    cfg.force_journal = 1;
+    cfg.forced_journal = issued;
+  end
+  dump = psb_model::predict_dump(cfg, entries, dram_errors);
 
   // Journal pages on flash and seal words 1, 2 and 5, shown before the
   // page checks so that each case prints them
   find_pages(generation, by_seq);
   found = 0;
   foreach (by_seq[seq]) if (store.pages[by_seq[seq][0]][2113][23:16] == PT_JOURNAL) found++;
-  if (!budget_seal(generation, seal)) tb_fail($sformatf("%s: no seal on flash", label));
   read_event_count(EV_JOURNAL_TRUNC, count);
   $display("[%0d] %s: %0d journal pages on flash, seal gives %0d pages, %0d bytes, truncated %0d, JOURNAL_TRUNC counted %0d",
            cycle, label, found, payload_word(seal, 5) [31:0], payload_word(seal, 2) [31:0],
@@ -127,9 +142,17 @@ task automatic journal_tail_run(string label, bit [31:0] generation, bit [31:0] 
                          expected_reads[index] - cfg.journal_base));
   end
 
-  // JOURNAL_TRUNC at the freeze, while DUMP_PAGES still reads zero
+  // JOURNAL_TRUNC at the freeze, while DUMP_PAGES still reads zero, or
+  // beside an expiry that cut a tail that was whole
   expect_event(expect_list, EV_FAULT, MODE_ARMED, 4'hF, 0, 0);
-  if (dump.journal_truncated) expect_event(expect_list, EV_JOURNAL_TRUNC, MODE_QUIESCE, 4'hF, 0);
+  if (cut) expect_event(expect_list, EV_JOURNAL_TRUNC, MODE_QUIESCE, 4'hF, 0);
+  if (dump.journal_expired) begin
+    expect_event(expect_list, EV_JOURNAL_TIMEOUT, MODE_JOURNAL, 4'hF,
+                 32'(psb_model::journal_cut_arg(dump)));
+    if (!cut)
+      expect_event(expect_list, EV_JOURNAL_TRUNC, MODE_JOURNAL, 4'hF,
+                   32'(psb_model::journal_cut_arg(dump)));
+  end
   expect_event(expect_list, EV_SEALED, MODE_SEALED, 4'hF, 32'(dump.n));
   expect_log(label, expect_list);
 
@@ -139,7 +162,10 @@ endtask
 
 // End just behind the start in its own KiB, in a ring of 64 KiB, in one of
 // 106 KiB and in one above 2 MiB, a tail from the first KiB to the last,
-// equal pointers, and 2 MiB from 1 byte into a KiB, which widen past 2 MiB
+// equal pointers, and 2 MiB from 1 byte into a KiB, which widen past 2 MiB.
+// The last one runs out its JOURNAL budget after a few of its 128 pages to
+// keep the run short, and its first page still shows where the cut tail
+// starts.
 task automatic test_journal_tail();
   journal_tail_run("end 400 bytes behind the start", 701, 65536, 5720, 5320, 4, 0);
   journal_tail_run("ring of 106 KiB", 702, 108544, 107927, 107771, 7, 0);
@@ -147,7 +173,7 @@ task automatic test_journal_tail();
   journal_tail_run("first KiB to last KiB", 704, 65536, 300, 65000, 4, 0);
   journal_tail_run("equal pointers", 705, 65536, 5720, 5720, 0, 0);
   journal_tail_run("2 MiB from 1 byte into a KiB", 706, 32'h0040_0000, 1025, 1025 + 2097152, 128,
-                   1);
+                   1, 20000);
 endtask
 
 // ARM right behind a configuration write
