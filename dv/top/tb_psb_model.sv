@@ -55,6 +55,136 @@ module tb_psb_model;
     return count;
   endfunction
 
+  function automatic void expect_tail(string what, model_cfg_t cfg, bit [31:0] start,
+                                       bit [31:0] length, bit truncated);
+    bit [31:0] seen_start;
+    bit [31:0] seen_length;
+    bit seen_truncated;
+    psb_model::journal_tail(cfg, seen_start, seen_length, seen_truncated);
+    expect_value({what, ", tail start"}, seen_start, start);
+    expect_value({what, ", tail length"}, seen_length, length);
+    expect_value({what, ", truncated"}, seen_truncated, truncated);
+  endfunction
+
+  // Journal tails worked by hand from the pointers
+  function automatic void journal_cases();
+    model_cfg_t cfg;
+    model_entry_t entries[$];
+    dram_range_t errors[$];
+    model_dump dump;
+
+    // L = 65,136 from 5,720, widened to 66,560 and cut to the ring
+    cfg = chain_config();
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5320;
+    expect_tail("end behind the start in its KiB", cfg, 5120, 65536, 0);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("end behind the start, journal pages", dump.journal_pages, 4);
+    expect_value("end behind the start, seal word 2", dump.seal[2], {32'd1024, 32'd65536});
+    expect_value("end behind the start, page 3 offset", dump.pages[3].offset, 49152);
+    expect_value("end behind the start, page 3 length", dump.pages[3].valid_len, 16384);
+
+    // 407 + 108,388 bytes round up past the ring of 106 KiB
+    cfg.journal_size = 108544;
+    cfg.journal_start = 107927;
+    cfg.journal_end = 107771;
+    expect_tail("ring of 106 KiB", cfg, 107520, 108544, 0);
+    expect_value("ring of 106 KiB, journal pages", psb_model::journal_pages_of(cfg), 7);
+
+    // Start in the first KiB and end in the last, no wrap
+    cfg.journal_size = 65536;
+    cfg.journal_start = 300;
+    cfg.journal_end = 65000;
+    expect_tail("first KiB to last KiB", cfg, 0, 65536, 0);
+
+    // Ends in different KiB round outward
+    cfg.journal_start = 5720;
+    cfg.journal_end = 4000;
+    expect_tail("end a KiB behind the start", cfg, 5120, 64512, 0);
+    cfg.journal_start = 32'h2400;
+    cfg.journal_end = 32'h7401;
+    expect_tail("end just past a KiB", cfg, 32'h2400, 32'h5400, 0);
+
+    // Equal pointers
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5720;
+    expect_tail("equal pointers", cfg, 5120, 0, 0);
+    expect_value("equal pointers, journal pages", psb_model::journal_pages_of(cfg), 0);
+    cfg.journal_full = 1;
+    expect_tail("equal pointers, full", cfg, 5120, 65536, 0);
+
+    // A ring of 2 MiB + 64 KiB with the end 300 bytes behind the start keeps
+    // the 2 MiB that end at 1,050,624
+    cfg.journal_full = 0;
+    cfg.journal_size = 2162688;
+    cfg.journal_start = 1050000;
+    cfg.journal_end = 1049700;
+    expect_tail("end behind the start, ring over 2 MiB", cfg, 1116160, 2097152, 1);
+    dump = psb_model::predict_dump(cfg, entries, errors);
+    expect_value("ring over 2 MiB, journal pages", dump.journal_pages, 128);
+    expect_value("ring over 2 MiB, seal word 1 truncated", dump.seal[1][32], 1);
+
+    // A ring of 3 MiB with the end just behind the start dumps the 2 MiB
+    // from 6,144 + 1 MiB to 6,144
+    cfg.journal_size = 32'h0030_0000;
+    cfg.journal_start = 5720;
+    cfg.journal_end = 5320;
+    expect_tail("end behind the start, ring of 3 MiB", cfg, 6144 + 32'h0010_0000, 2097152, 1);
+
+    // Exactly 2 MiB from 1 byte into a KiB widen to 2 MiB + 1 KiB and lose
+    // their first KiB
+    cfg.journal_size = 32'h0040_0000;
+    cfg.journal_start = 1025;
+    cfg.journal_end = 1025 + 2097152;
+    expect_tail("2 MiB from 1 byte into a KiB", cfg, 2048, 2097152, 1);
+
+    // A tail of 3 MiB keeps its newest 2 MiB
+    cfg.journal_size = 32'h0040_0000;
+    cfg.journal_start = 32'h0000_1000;
+    cfg.journal_end = 32'h0031_0400;
+    expect_tail("tail of 3 MiB", cfg, 32'h0011_0400, 2097152, 1);
+  endfunction
+
+  // ARM's pool check for the small build: two tag pages, the bitmap pages
+  // and the seal, and reserve blocks on two different enabled dies
+  function automatic void arm_pool_cases();
+    model_cfg_t cfg;
+    int counts[MAX_CHANNELS][MAX_DIES];
+    bit [31:0] reserves[4];
+    bit [MAX_CHANNELS-1:0] all;
+
+    cfg = chain_config();
+    cfg.bitmap_len = 0;
+    all = 16'h00FF;
+    foreach (counts[chan, die]) counts[chan][die] = 0;
+    counts[0][0] = 2;
+    counts[1][0] = 1;
+    reserves = '{32'h8000_1384, 32'h8002_0385, 0, 0};
+    expect_value("three pages", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("channel 1 off", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h2, 4, 1),
+                 0);
+    expect_value("two pages a block", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h2,
+                                                             4, 2), 1);
+    cfg.bitmap_len = 1024;
+    expect_value("a bitmap page", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    cfg.bitmap_len = 0;
+    counts[1][0] = 0;
+    counts[1][3] = 1;
+    expect_value("block on die 3", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("three dies", psb_model::arm_pool_ok(cfg, counts, reserves, all, 3, 1), 0);
+    counts[1][0] = 1;
+    expect_value("reserve channel off", psb_model::arm_pool_ok(cfg, counts, reserves, all & ~16'h4,
+                                                               4, 1), 0);
+    reserves[1] = 32'h8000_1385;
+    expect_value("reserves on one die", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    reserves[1] = 32'h0002_0385;
+    expect_value("reserve not valid", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 0);
+    reserves[1] = 32'h8003_2386;
+    expect_value("reserve on die 2", psb_model::arm_pool_ok(cfg, counts, reserves, all, 4, 1), 1);
+    expect_value("reserve on die 2 of two", psb_model::arm_pool_ok(cfg, counts, reserves, all, 2, 1),
+                 0);
+  endfunction
+
   // Reserve, space and journal rules worked by hand for the small build
   // (two tag pages)
   function automatic void space_cases();
@@ -881,6 +1011,8 @@ module tb_psb_model;
     end
 
     space_cases();
+    journal_cases();
+    arm_pool_cases();
     budget_cases();
     example_chain();
     resume_chain();

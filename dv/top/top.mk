@@ -12,7 +12,7 @@ TOP_DEPS := $(TOP_DV) $(TOP_MODEL_INC) dv/top/psb_top_tests.svh dv/top/psb_resum
 	dv/top/psb_health_tests.svh dv/top/psb_irq_tests.svh dv/top/psb_budget_tests.svh \
 	dv/top/psb_full_chain_tests.svh dv/top/psb_measure_tests.svh dv/top/psb_walk_tests.svh \
 	dv/top/psb_retry_tests.svh dv/top/top.mk \
-	dv/top/psb_command_tests.svh \
+	dv/top/psb_command_tests.svh dv/top/psb_port_tests.svh \
 	dv/top/cold_tests.mk \
 	$(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/*.vlt)
 TOP_VERILATOR := $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -584,3 +584,22 @@ top-arm_fault_wait: $(TOP_BUILD)/small/Vtb_psb_top
 
 top-apb_reset_cross: $(TOP_BUILD)/small/Vtb_psb_top
 	$(call top_run,apb_reset_cross,small,126,+timeout=200000)
+
+# Journal tails whose end lies just behind the start, ARM right behind the
+# writes that change the pool total, and the outputs in the cycle a reset
+# falls in traffic
+TOP_PORT_TESTS := journal_tail arm_after_write reset_outputs
+TOP_TESTS += $(addprefix top-,$(TOP_PORT_TESTS)) top-large_arm_after_write
+.PHONY: $(addprefix top-,$(TOP_PORT_TESTS)) top-large_arm_after_write
+
+top-journal_tail: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,journal_tail,small,121,+timeout=3000000)
+
+top-arm_after_write: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,arm_after_write,small,122,+timeout=400000)
+
+top-reset_outputs: $(TOP_BUILD)/small/Vtb_psb_top
+	$(call top_run,reset_outputs,small,123,+timeout=2000000)
+
+top-large_arm_after_write: $(TOP_BUILD)/large/Vtb_psb_top
+	$(call top_run,large_arm_after_write,large,124,+timeout=400000)
