@@ -1171,6 +1171,13 @@ slack is positive, the worst being +22.2 ps of BC hold, so the block passes.
 That run kept the unit clock at its figures through repair, without the
 updates of `The unit clock`_.
 
+The third layout, on the RTL that gates ``o_axi_arvalid`` with the reset,
+ran at the same figures, with the unit clock updated. It routed with no
+violation left (21,209 cells, 21,053 µm² of core, 43%) in 139 minutes at a
+peak of 10.9 GB, beside another layout with the machine in swap. Every slack
+is positive at the figures of the run (+17.9 ps of WC hold is the worst), and
+at its own routed tree the worst is +25.3 ps of BC hold, so the block passes.
+
 psb_wcq
 ~~~~~~~
 

@@ -209,7 +209,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 98,660 | 94,124 | 22 | 66,278 | 42% | +26.4 | +55.2 | +171.6 | -28.4 | +2.7 | 0 | 0 | pass, with read retry |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 | 19,037 | 2 | 7,948 | 44% | +287.7 | +31.5 | +641.5 | +15.7 | +25.5 | 0 | 0 | pass, with read retry |
-| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 | 21,157 | 20 | 21,061 | 43% | +243.7 | +66.1 | +517.5 | -20.2 | +22.2 | 0 | 0 | pass |
+| `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 (RTL with read retry) | 21,209 | 20 | 21,053 | 43% | +204.9 | +17.9 | +488.1 | +25.3 | +25.3 | 0 | 0 | pass, on the current RTL with ARVALID gated in reset |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +522.9 | +36.7 | +765.7 | +20.5 | +35.0 | 0 | 0 | pass, with the power-good route held to one period (54.3 ps at WC) |
 | `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +246.1 | +34.8 | +421.8 | +1.2 | +48.4 | 0 | 0 | pass |
