@@ -380,6 +380,12 @@ Block by block
 current SDC and give the figures of the table. For the first three the table
 holds all that was recorded.
 
+``psb_seq`` was laid out again on the RTL that holds an ARM for the pool
+total and gates the shed and quiesce requests with the reset. It passes
+with 6,195 cells and 2,038 µm² of core, +15.5 ps of BC hold at the figures
+of the run and +23.9 ps at its own routed tree, in 27 minutes at a peak of
+3.9 GB.
+
 ``psb_pwrmon`` was laid out again once the power-good lines had their
 one-period bound. The route from each pin to the synchronizer's first flop
 (input buffer and the flop's reset gate) takes 54.3 ps at WC, against
@@ -417,6 +423,12 @@ came out at 154.1 to 229.4 ps at BC and 240.7 to 369.1 ps at WC, shallower at
 its late end than the figures of the first run, and at that tree every slack
 is positive (+4.6 ps of BC hold), so the block passes. That run kept the unit
 clock at its figures through repair, without the updates of `The unit clock`_.
+
+A layout on the RTL that takes the journal tail whole was stopped in
+detailed routing, with 22,270 violations after the first pass and 17,833 at
+40% of the second. Global routing had taken 63 minutes and detailed routing
+115, beside other layouts and CI with the machine in swap, so the table
+keeps the figures above.
 
 psb_resume
 ~~~~~~~~~~

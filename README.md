@@ -212,7 +212,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 (RTL with read retry) | 21,209 | 20 | 21,053 | 43% | +204.9 | +17.9 | +488.1 | +25.3 | +25.3 | 0 | 0 | pass, on the current RTL with ARVALID gated in reset |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +522.9 | +36.7 | +765.7 | +20.5 | +35.0 | 0 | 0 | pass, with the power-good route held to one period (54.3 ps at WC) |
-| `psb_seq` | ENTRIES = 8192 | 6,332 | 6,024 | 0 | 1,994 | 46% | +246.1 | +34.8 | +421.8 | +1.2 | +48.4 | 0 | 0 | pass |
+| `psb_seq` | ENTRIES = 8192 | 6,332 (release RTL) | 6,195 | 0 | 2,038 | 44% | +223.9 | +25.5 | +408.8 | +15.5 | +23.9 | 0 | 0 | pass, on the current RTL with the ARM wait and the requests gated in reset |
 | `psb_wcq` | ENTRIES = 8192 | 4,581 | 4,938 | 36 | 115,776 | 62% | | | | | | | | not routed, stopped after clock tree synthesis with hold at -140.5 ps |
 
 ## Known issues
@@ -222,6 +222,7 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
+| Layout of `psb_ckpt` on the current RTL | the one run on the RTL with the journal tail taken whole was stopped in detailed routing, with 22,270 violations after the first pass and 17,833 at 40% of the second, after 63 minutes of global routing and 115 of detailed routing beside other layouts and CI with the machine in swap. The row is that of the release RTL |
 | Layouts of the flash queue on the current RTL | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command, nor on the current RTL, which adds the settling of the pool total to `psb_fq_pool` and gates the command valids and status readies with the reset. Their rows are those of the walk across all dies. `psb_fq_small` takes about 144 minutes at 18.6 GB, which did not fit beside the other layouts of these changes |
 | CI time with read retry | 29 min 16 s on eight cores with the machine to itself, 44 s inside the 30 minute target, with 101 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. That run did not have the three retry tests added last (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
