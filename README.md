@@ -13,10 +13,15 @@ target named below passes on this RTL. The figures of the resume, read
 retry, power-cut, coverage, mutation, formal, synthesis, netlist and all-X
 rows were printed on the RTL that their rows name, and the others on the
 release RTL, whose dump path these changes leave as it was. Read retry
-changes `psb_resume`, `psb_regs` and the read table of `psb_fq`. A layout
-row says in its result when it was laid out on the RTL of either feature,
-and the other rows are those of the release RTL, whose blocks the two
-features leave as they were.
+changes `psb_resume`, `psb_regs` and the read table of `psb_fq`. The
+current RTL also mends four faults of those releases: a journal end just
+behind its start (`psb_ckpt`), ARM decided on a pool total that lagged the
+registers (`psb_fq`, `psb_seq`), outputs high in the first reset cycle
+(`psb_rdma`, `psb_fq`, `psb_seq`, `psb_regs`) and the unbounded power-good
+route (the constraints of `psb_pwrmon`). A layout row says in its result
+on which RTL it was laid out, and the other rows are those of the release
+RTL. The rows of `psb_ckpt`, `psb_regs` and the flash queue are not yet
+those of the current RTL (known issues).
 
 ```
    PMIC ──► psb_pwrmon ──fault/energy──► psb_seq ◄──── psb_regs ◄── APB4, irq
@@ -207,7 +212,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed, on the walk across all dies: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 98,660 | 94,124 | 22 | 66,278 | 42% | +26.4 | +55.2 | +171.6 | -28.4 | +2.7 | 0 | 0 | pass, with read retry |
-| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass |
+| `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass, on the release RTL |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 | 19,037 | 2 | 7,948 | 44% | +287.7 | +31.5 | +641.5 | +15.7 | +25.5 | 0 | 0 | pass, with read retry |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 (RTL with read retry) | 21,209 | 20 | 21,053 | 43% | +204.9 | +17.9 | +488.1 | +25.3 | +25.3 | 0 | 0 | pass, on the current RTL with ARVALID gated in reset |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
