@@ -664,6 +664,16 @@ current ``.ci/run`` had the machine to itself. The two-core run
 and other builds on the remaining six cores. The release RTL's runs are given
 beside them.
 
+The clean-clone run on the current RTL, with the six tests of the journal
+tail, ARM and reset mends, with eight jobs, took 61 min 43 s: lint and elab
+49 s, test 3,259 s with the mutants (1,078 s) beside it, coverage 6 s and
+formal 126 s, 17,035 CPU seconds in its stages. It passed every stage
+(lines 99.4%, branches 98.6%, 30 of 34 cover properties, 44 rows killed,
+m03 equivalent, 2 waived), and ``top-large_first_tie`` failed as its
+known-issue listing says. It ran beside the layouts of ``psb_ckpt``,
+``psb_seq`` and ``psb_regs`` and a netlist build, with the machine in swap,
+so it says nothing of the time on a quiet machine.
+
 The clean-clone run on the RTL with read retry, with eight jobs, took
 34 min 9 s: lint and elab 81 s, test 1,692 s with the mutants (743 s) beside
 it, coverage 5 s and formal 98 s, 11,437 CPU seconds in its stages. It ran

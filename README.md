@@ -183,7 +183,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +360.7 ps, and +3,078.1 ps on the power-good route held to one period, on the current RTL | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs low in the reset cycle before the first edge, and known and at level in all 500 cycles after it, on the netlist of the current RTL | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 29 min 16 s on eight cores on the RTL with read retry and its 101 test targets, with the machine to itself (28 min 51 s with 98 targets). 90 min 52 s on two cores, beside a layout in swap, 52 s over the target. Before read retry: 19 min 36 s on eight cores with the machine to itself and 69 min 38 s on two cores beside two layout runs | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 61 min 43 s on eight cores on the current RTL with its six new tests, beside two layouts and a netlist build with the machine in swap, over the target. On the RTL with read retry: 29 min 16 s on eight cores with the machine to itself, and 90 min 52 s on two cores beside a layout in swap, 52 s over the target | `.ci/run` |
 
 ## Layout
 
@@ -229,7 +229,7 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_ckpt` on the current RTL | the one run on the RTL with the journal tail taken whole was stopped in detailed routing, with 22,270 violations after the first pass and 17,833 at 40% of the second, after 63 minutes of global routing and 115 of detailed routing beside other layouts and CI with the machine in swap. The row is that of the release RTL |
 | Layouts of the flash queue on the current RTL | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command, nor on the current RTL, which adds the settling of the pool total to `psb_fq_pool` and gates the command valids and status readies with the reset. Their rows are those of the walk across all dies. `psb_fq_small` takes about 144 minutes at 18.6 GB, which did not fit beside the other layouts of these changes |
-| CI time with read retry | 29 min 16 s on eight cores with the machine to itself, 44 s inside the 30 minute target, with 101 test targets against 85 before. On two cores it took 90 min 52 s, 52 s over the 90 minute target, beside the `psb_resume` layout with the machine in swap; no two-core run has had the machine to itself on this RTL. That run did not have the three retry tests added last (`doc/results.rst`) |
+| CI time on the current RTL | the one clean-clone run on it took 61 min 43 s on eight cores, over the 30 minute target, beside two layouts, a netlist build and CI's own mutants, with the machine in swap (tests 3,259 s, mutants 1,078 s beside them, formal 126 s). No run with the machine to itself and no two-core run has been made on it. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
