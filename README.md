@@ -228,6 +228,7 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_ckpt` on the current RTL | the one run on the RTL with the journal tail taken whole was stopped in detailed routing, with 22,270 violations after the first pass and 17,833 at 40% of the second, after 63 minutes of global routing and 115 of detailed routing beside other layouts and CI with the machine in swap. The row is that of the release RTL |
+| Layout of `psb_regs` and `netlist-test` on the current RTL | `psb_regs` gates `o_irq`, PRDATA and PSLVERR with the reset on this RTL. Its one layout run was in detailed routing (6,752 violations after the first pass) and `netlist-test` was still building the new netlist when they were stopped for lack of time. The `psb_regs` row and the `netlist-test` figure are those of the RTL with read retry |
 | Layouts of the flash queue on the current RTL | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command, nor on the current RTL, which adds the settling of the pool total to `psb_fq_pool` and gates the command valids and status readies with the reset. Their rows are those of the walk across all dies. `psb_fq_small` takes about 144 minutes at 18.6 GB, which did not fit beside the other layouts of these changes |
 | CI time on the current RTL | the one clean-clone run on it took 61 min 43 s on eight cores, over the 30 minute target, beside two layouts, a netlist build and CI's own mutants, with the machine in swap (tests 3,259 s, mutants 1,078 s beside them, formal 126 s). No run with the machine to itself and no two-core run has been made on it. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
