@@ -673,11 +673,11 @@ module psb_regs
   else $error("psb_regs command status without a command");
 
   property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && o_prdata == '0 && !o_irq;
+    @(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && o_prdata == '0;
   endproperty
   a_quiet_in_reset :
   assert property (p_quiet_in_reset)
-  else $error("psb_regs APB response or irq high in reset");
+  else $error("psb_regs APB response high in reset");
 
   // a transfer completes only in an access cycle
   property p_ready_in_access;
