@@ -19,7 +19,7 @@ Each top-level test passes ``+verilator+coverage+file+`` with a file of its
 own, ``build/cov/data/<build>/<test>.dat``. After a pass it names the file in
 ``<test>.expected`` next to it, and a failed run leaves neither.
 ``top-power_cut_short`` starts three simulator runs and names three files, so
-the suite makes 77 runs from 75 targets. A rebuild of the top deletes the
+the suite makes 109 runs from 107 targets. A rebuild of the top deletes the
 data of its old binary.
 
 ``make coverage`` runs no simulation. It only reads what the last ``make
@@ -90,26 +90,18 @@ excluded. They stay in the figures as uncovered code.
 Result
 ------
 
-The figures come from the ``make coverage`` stage of a clean-clone
-``.ci/run`` on two cores, on the RTL of read retry with the level order in
-``psb_resume_pkg`` and before the three retry tests added last. An earlier
-eight-core run, with ``next_level`` written out in the walk and in the seal
-check, gave lines 99.3% (4,404 of 4,433) and branches 98.5% (1,469 of
-1,492). The RTL of the walk across all dies gave lines 99.3% (4,148 of
-4,176), branches 98.6% (1,402 of 1,422) and 19 of 23 cover properties.
+The figures come from the ``make coverage`` stage of the clean-clone
+``.ci/run`` of the current RTL, with eight jobs.
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points
 ============ ============== ======== ===========
-Lines        at least 90%   99.4%    4,394 of 4,421
-Branches     at least 90%   98.6%    1,463 of 1,484
-Cover props  listed only    27 of 34 see below
+Lines        at least 90%   99.4%    4,398 of 4,424
+Branches     at least 90%   98.6%    1,465 of 1,486
+Cover props  listed only    30 of 34 see below
 ============ ============== ======== ===========
 
-A later eight-core run with the three tests added last gave the same line
-and branch figures and 30 of 34 cover properties, the three below now hit.
-
-``make coverage`` merged 100 simulator runs of 98 test targets in 5 s, and
+``make coverage`` merged 109 simulator runs of 107 test targets in 6 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 Three cover properties of the resume walk were never hit. Two passing
@@ -125,9 +117,8 @@ now. The verdicts of two copies in consecutive cycles
 (``c_same_seq_back_to_back`` in ``psb_resume_fetch``) are hit by
 ``top-large_copy_adjacent``.
 
-Of the eleven cover properties of read retry, four were never hit on that
-run. Three of them are hit by tests added after it, each counted in the
-coverage file of its own run:
+Of the eleven cover properties of read retry, ten are hit. Three of them are
+hit by these tests:
 
 * ``c_shifted_loses`` in ``psb_resume_fetch``, by
   ``top-retry_default_kept``. A copy decoded at the default level gives its

@@ -124,20 +124,15 @@ units out of Verilator's inlining, and ``GATE_JOBS`` (default 3) sets the
 C++ compile jobs.
 
 The target is that ``large_dump`` passes against the reference model. On
-the netlist of the ``make synth`` run above, on the RTL of read retry, it
-passes with the same figures as on the release netlist below. The build
-took 3,505 s with two jobs beside two layouts, the tests of ``.ci/run`` and
-the power-cut trials, and the run 70 s. On the netlist of the walk across
-all dies it passed with the same figures too. The build
-took 2,309 s on two cores beside two layout runs and other builds, and the
-run 61 s. On the netlist of the release RTL it passes: 375 entries were
-sealed 152,181 cycles after the line dropped, as the RTL does in
-``top-large_dump``, and the dump of 107 pages (94 data, 2 journal, 2 bitmap,
-8 tag) and the entry status are as the model predicts. The build took
-1,234 s (Verilator about 400 s, the C++ compile with two jobs the rest) and
-the run 47 s, beside two layout runs. A build of
-an older netlist took 1,260 s, of which Verilator took 405 s
-and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest.
+the netlist of the current RTL it passes: 375 entries were sealed 152,165
+cycles after the line dropped, as the RTL does in ``top-large_dump``, and
+the dump of 107 pages (94 data, 2 journal, 2 bitmap, 8 tag, none bad) and
+the entry status are as the model predicts. The build took 5,011 s with two
+C++ jobs beside two layout runs, and the run 116 s. The netlists of read
+retry, of the walk across all dies and of the release RTL passed too, each
+sealed 152,181 cycles after the line dropped, as on its RTL. A build of an
+older netlist took 1,260 s, of which Verilator took 405 s and 7.5 GB (653
+C++ files) and the C++ compile with three jobs the rest.
 
 From an all-X start
 ~~~~~~~~~~~~~~~~~~~

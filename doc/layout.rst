@@ -1156,6 +1156,18 @@ figures it was timed at, and at that tree every slack is positive, the worst
 being +25.5 ps of BC hold. The run took 77 minutes at a peak of 7.3 GB,
 beside the ``psb_resume`` layout, ``make synth`` and the tests.
 
+The current RTL also gates ``o_irq``, PRDATA and PSLVERR with the reset
+port, which adds three more paths from an input straight to an output. Laid
+out with the same settings, the block passes with 18,990 cells, 7,948 µm² of
+core and 45% utilization, which gives the figures of the table. Clock tree
+synthesis found 672 endpoints short of hold and took 699 buffers, and
+global routing found 1,014 and took 1,707 more. The detailed router went
+from 6,752 violations after its first pass to 1,001, 729, 4 and then none.
+The routed tree came out at 119.5 to 150.4 ps at BC and 199.6 to 249.8 ps
+at WC, and at that tree every slack is positive, the worst being +14.8 ps of
+BC hold. The run took 130 minutes on two threads at a peak of 7.2 GB, beside
+the ``psb_ckpt`` layout and a netlist build.
+
 psb_rdma
 ~~~~~~~~
 

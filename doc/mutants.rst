@@ -55,7 +55,7 @@ Four rows were followed to the place where their unchanged line is now,
 with the same statement around it. These are the same lines, not new draws.
 Row m28 moved with the record register to ``psb_ckpt_fill.sv`` (line 123).
 Rows m02 and m30 stayed in ``psb_resume_scan.sv`` (now lines 375 and 388)
-and m16 in ``psb_fq.sv`` (now line 350), but their text is on several lines
+and m16 in ``psb_fq.sv`` (now line 354), but their text is on several lines
 of the file, so the script could not find them by text alone and their line
 numbers were updated, the last time when resume and fq gained the page read
 ports of each decoder.
@@ -217,10 +217,11 @@ with its reason.
 Results
 -------
 
-The figures come from the ``make mutants`` stage of a clean-clone
-``.ci/run`` on the RTL of read retry, with eight jobs, beside the tests of
-``make test``, two layouts and other runs. The stage took 717 s once the two
-top-level copies were built. All 44 rows that run were killed, m03 is
+The figures come from the ``make mutants`` stage of the clean-clone
+``.ci/run`` of the current RTL, with eight jobs, beside the tests of ``make
+test``, three layouts and a netlist build. The stage took 1,078 s, of which
+the builds of the two top-level copies and their runs with no row selected
+took 862 s. All 44 rows that run were killed, m03 is
 equivalent and m28 and m33 are waived. On the RTL of the walk across all
 dies the 34 rows then in the table were killed in the same way, in 1,331 s
 on two cores.
@@ -251,48 +252,48 @@ m03   resume  psb_resume_scan.sv       563   data     top-resume_damage    equiv
 m04   rdma    psb_rdma_lane.sv         347   data     top-large_read_turns killed
 m05   fence   psb_fence.sv             171   data     top-fence_cases      killed
 m07   fq      psb_fq_die.sv            96    data     top-one_channel      killed
-m08   ckpt    psb_ckpt_journal.sv      275   data     top-all_classes      killed
-m10   fq      psb_fq_pool.sv           188   data     top-regs_cases       killed
+m08   ckpt    psb_ckpt_journal.sv      273   data     top-all_classes      killed
+m10   fq      psb_fq_pool.sv           205   data     top-regs_cases       killed
 m11   fq      psb_fq_read.sv           254   data     top-regs_cases       killed
-m12   rdma    psb_rdma.sv              425   data     top-large_read_turns killed
+m12   rdma    psb_rdma.sv              426   data     top-large_read_turns killed
 m13   regs    psb_regs_cfg.sv          345   data     top-regs_cases       killed
 m14   resume  psb_resume_table.sv      368   data     top-regs_cases       killed
-m15   rdma    psb_rdma.sv              224   control  top-dram_error       killed
-m16   fq      psb_fq.sv                350   control  top-dram_error       killed
-m18   rdma    psb_rdma.sv              405   data     top-regs_cases       killed
+m15   rdma    psb_rdma.sv              225   control  top-dram_error       killed
+m16   fq      psb_fq.sv                354   control  top-dram_error       killed
+m18   rdma    psb_rdma.sv              406   data     top-regs_cases       killed
 m19   resume  psb_resume_table.sv      153   control  top-regs_cases       killed
 m20   ckpt    psb_ckpt_seal.sv         241   data     top-dram_error       killed
 m21   bchdec  psb_bchdec_syn.sv        117   data     top-resume_no_dump   killed
 m22   wcq     psb_wcq.sv               265   data     top-flush_at_fence   killed
-m23   seq     psb_seq.sv               257   control  top-resume_stop      killed
+m23   seq     psb_seq.sv               259   control  top-resume_stop      killed
 m24   fq      psb_fq_place.sv          333   control  top-dram_error       killed
 m25   bchenc  psb_bchenc.sv            304   control  top-regs_cases       killed
 m26   regs    psb_regs.sv              521   control  top-regs_cases       killed
 m28   ckpt    psb_ckpt_fill.sv         123   control  top-all_classes      waived
 m29   regs    psb_regs_event.sv        89    control  top-regs_cases       killed
-m31   rdma    psb_rdma.sv              464   control  top-dram_error       killed
+m31   rdma    psb_rdma.sv              465   control  top-dram_error       killed
 m32   pwrmon  psb_pwrmon.sv            133   control  top-regs_cases       killed
 m33   regs    psb_regs_log.sv          164   control  top-smoke_dump       waived
 m35   resume  psb_resume_newest.sv     122   control  top-resume_damage    killed
 m36   resume  psb_resume_scan.sv       239   data     top-resume_damage    killed
-m37   resume  psb_resume_walk.sv       411   control  top-resume_damage    killed
+m37   resume  psb_resume_walk.sv       400   control  top-resume_damage    killed
 m39   fq      psb_fq_read.sv           343   data     top-resume_damage    killed
 m40   fq      psb_fq_read.sv           218   data     top-resume_damage    killed
 m41   fq      psb_fq_read.sv           216   data     top-resume_damage    killed
-m42   resume  psb_resume_walk.sv       583   control  top-resume_damage    killed
+m42   resume  psb_resume_walk.sv       572   control  top-resume_damage    killed
 m43   resume  psb_resume_scan.sv       429   control  top-resume_damage    killed
 m44   fq      psb_fq_read.sv           385   control  top-resume_damage    killed
-m45   resume  psb_resume_seal.sv       181   data     top-retry_seal       killed
+m45   resume  psb_resume_seal.sv       171   data     top-retry_seal       killed
 m46   resume  psb_resume_fetch.sv      164   data     top-retry_levels     killed
-m47   resume  psb_resume_seal.sv       186   control  top-retry_seal       killed
+m47   resume  psb_resume_seal.sv       176   control  top-retry_seal       killed
 m48   regs    psb_regs_cfg.sv          153   data     top-retry_regs       killed
 m49   resume  psb_resume_scan.sv       242   data     top-resume_stop      killed
-m50   resume  psb_resume_seal.sv       210   data     top-retry_seal       killed
+m50   resume  psb_resume_seal.sv       200   data     top-retry_seal       killed
 m51   resume  psb_resume_pkg.sv        100   control  top-retry_levels     killed
-m52   resume  psb_resume_seal.sv       240   control  top-retry_seal_stop  killed
+m52   resume  psb_resume_seal.sv       230   control  top-retry_seal_stop  killed
 m53   resume  psb_resume_scan.sv       460   control  top-resume_fallback  killed
 m54   resume  psb_resume_pkg.sv        98    control  top-retry_seal       killed
-m55   resume  psb_resume_seal.sv       302   data     top-retry_seal       killed
+m55   resume  psb_resume_seal.sv       292   data     top-retry_seal       killed
 ===== ======= ======================== ===== ======== ==================== ===================
 
 With their tests of the table, most rows die on an assertion or a testbench
@@ -425,8 +426,8 @@ CI runs ``make mutants`` with ``MUTANT_JOBS`` set to the machine's job
 count and ``MUTANT_TIMEOUT=1800``, which covers the rows of every unit.
 Every unit's own tests pass in ``make test``, so every unit's rows are in.
 Because one copy holds all rows, the run costs two top-level builds (small
-and large), one run of each of the ten tests with no row selected, and one
-test run for each row. The builds take nearly all of it.
+and large), one run of each of the fifteen tests with no row selected, and
+one test run for each row. The builds take nearly all of it.
 
 Rows shown equivalent or waived are listed in ``dv/mutants/settled.tsv``. The
 script does not run them, reports them as ``equivalent`` or ``waived`` and

@@ -85,11 +85,11 @@ Dumps
      - ``top-energy``
    * - Small dump, 40 entries (16 pages)
      - none
-     - sealed 42,318 cycles after the line dropped
+     - sealed 42,454 cycles after the line dropped
      - ``top-smoke_dump``
    * - Large build, 375 entries, two lanes
      - completes
-     - sealed 152,181 cycles after the line dropped
+     - sealed 152,165 cycles after the line dropped
      - ``top-large_dump``
 
 We also dump the large build under faults, with backpressure. In each of
@@ -101,7 +101,7 @@ Make target                Measured
 ========================== =====================================================
 ``top-large_prog_fail``    16 program failures on 10 channels, 8 in flight at
                            once, and the page before the seal retargeted twice
-``top-large_dram_errors``  poisoned slots read on lane 0 (9) and lane 1 (6)
+``top-large_dram_errors``  poisoned slots read on lane 0 (7) and lane 1 (8)
 ``top-large_energy_cut``   energy cut at drain position 73 of 280, inside
                            class 1 (70 entries a class)
 ``top-large_reset_dump``   reset in DRAIN with both lanes reading, after which
@@ -142,10 +142,10 @@ Make target                Measured
                            the unacknowledged domains in the argument
 ``top-budget_quiesce``     QUIESCE times out in cycle 401 of a budget of 400,
                            with the unacknowledged domains in the argument
-``top-budget_drain``       half the measured DRAIN (49,465 of 98,931 cycles)
-                           dumps 114 of 200 entries, with a class cut at the
+``top-budget_drain``       half the measured DRAIN (49,417 of 98,834 cycles)
+                           dumps 110 of 200 entries, with a class cut at the
                            next one
-``top-budget_journal``     half the measured JOURNAL (13,485 of 26,970 cycles)
+``top-budget_journal``     half the measured JOURNAL (13,491 of 26,983 cycles)
                            issues 5 of 8 journal pages and then the bitmap and
                            tag pages (details below)
 ``top-budget_seal``        SEAL time-outs while waiting for pages and while the
@@ -154,13 +154,13 @@ Make target                Measured
 
 In ``top-budget_journal`` the seal marks the journal truncated, and
 ``JOURNAL_TIMEOUT`` and ``JOURNAL_TRUNC`` carry the same timestamp and the
-first bitmap page's sequence number. A JOURNAL budget of 23,599 cycles runs
+first bitmap page's sequence number. A JOURNAL budget of 23,611 cycles runs
 out in the tag pages and leaves the journal complete with no
 ``JOURNAL_TRUNC``.
 
 On the large build, ``top-large_budget_drain`` makes the same checks with
 both lanes reading at the expiry. Half the measured DRAIN (a budget of
-57,848 cycles, time-out logged in cycle 57,849 of the phase) dumps 210 of
+57,969 cycles, time-out logged in cycle 57,970 of the phase) dumps 214 of
 400 entries, and both lanes have reads outstanding at the time-out.
 
 Budgets at the edges
@@ -177,7 +177,7 @@ cycles) and JOURNAL (25,623 cycles) log no time-out with a budget one cycle
 short. Two cycles short, they time out in their last cycle with nothing
 skipped and the journal complete. A return in the last SHED cycle aborts to
 ARMED with the time-out logged in ARMED. A return in the cycle of the DRAIN
-expiry is only logged, and 74 of 120 entries are sealed.
+expiry is only logged, and 71 of 120 entries are sealed.
 
 Repeat dumps and early journal budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,8 +207,8 @@ Make target                       Measured
                                   reads of journal page 4 outstanding and 8 of
                                   its 16 bursts requested, and the seal holds 9
                                   of 16 journal pages, marked truncated
-``top-large_budget_journal_read`` on the large build pages 5 and 6 each have 3
-                                  reads outstanding and the seal holds 10 of 24
+``top-large_budget_journal_read`` on the large build pages 5 and 6 each have 2
+                                  reads outstanding and the seal holds 12 of 24
 ``top-budget_journal_issue``      budgets one cycle apart around the issue of
                                   journal page 10 (23,630 to 23,634) each match
                                   the model
@@ -231,11 +231,11 @@ build. The first 117 data pages of G fail every program, G + 1 runs out of
 sequence numbers at N = 2,303, and G + 2 starts at D = 2,164 with no data
 page, so D + J + B + T + 1 = 2,304. The page table and the manifest must be
 full, the resume as the model predicts, and the next repeat dump refused by
-the room rule. G, G + 1 and G + 2 were sealed 2,865,121, 311,347 and 189,170
+the room rule. G, G + 1 and G + 2 were sealed 2,865,425, 311,667 and 188,962
 cycles after their line drops, with three links. After one more journal page
 written in IDLE, the next fault logs ``REPEAT_REFUSED`` once and programs
 nothing, and the ``DUMP_`` registers keep G + 2. Resume returns generation
-302 with 2,304 pages in 4,786,332 cycles on the walk across all dies (9.6
+302 with 2,304 pages in 4,786,882 cycles on the walk across all dies (9.6
 million on the release RTL). It matches the model's status,
 counters and all 2,306 manifest words read, and reads all 8,188 persisted
 entries back through the manifest.
@@ -264,7 +264,7 @@ Make target                     Measured
                                 trailer reads in pass 1
 ``top-large_walk_order``        two blocks on every die, listed die by die and
                                 then shuffled. Both give the model's reads on
-                                every die, and pass 2 took 302,095 and 303,920
+                                every die, and pass 2 took 302,675 and 303,867
                                 cycles
 ``top-large_stop_at_take``      a fault swept over 20 cycles at the start of
                                 the scan, 2 of them in a cycle in which a
@@ -274,7 +274,7 @@ Make target                     Measured
                                 the model
 ``top-large_copy_orders``       two passing copies of one page whose last
                                 beats came lower copy first in 6 runs and
-                                higher copy first in 3, the closest 31 cycles
+                                higher copy first in 3, the closest 34 cycles
                                 apart. The manifest held the lower copy every
                                 time
 ``top-large_copy_adjacent``     the same two copies with their last beats one
@@ -288,8 +288,8 @@ Make target                     Measured
                                 at once, and with statuses held 2,000 cycles
                                 the result is the model's
 ``top-large_fallback_inflight`` the fall-back's first seal copy is commanded
-                                in cycle 327,534, after the last beat of the
-                                failed pass 2 in 326,765
+                                in cycle 327,952, after the last beat of the
+                                failed pass 2 in 327,182
 ``top-large_listed_twice``      a block listed twice, and a seal listed twice
                                 among failing copies. The seal check read 4
                                 different pages
@@ -305,9 +305,9 @@ Pass 2 on both decoders
 
 ``top-large_resume`` fails if pass 2 takes as long as one decoder alone
 would, at 16 x 263 cycles a full read. In its first scan pass 2 read 76 pages
-in full in 171,004 cycles at the ports, where one decoder's input alone needs
-319,808 (1.87 times as long). The pass 2 of its fall-back scan read 20 pages
-in 76,816 cycles against 84,160 for one decoder.
+in full in 171,668 cycles at the ports, where one decoder's input alone needs
+319,808 (1.86 times as long). The pass 2 of its fall-back scan read 20 pages
+in 76,725 cycles against 84,160 for one decoder.
 
 Blocks of many pages
 ~~~~~~~~~~~~~~~~~~~~

@@ -154,12 +154,12 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Decoder accuracy at p = 1.3e-3](doc/results.rst#unit-testbenches) | failures inside the 95% binomial interval [88, 127] | 113 of 2,000, no wrong data past BCH and CRC | `test-bch-accuracy` |
 | [wcq list operations](doc/results.rst#unit-testbenches) | one every 4 cycles | one every 2.0 cycles mixed, 3.0 inserts only | `test-wcq` |
 | [Energy rule, constant estimate](doc/results.rst#dumps) | exactly floor((E - R) / e) entries dumped | 31 of 100, as the model predicts | `top-energy` |
-| [Small dump, 40 entries (16 pages)](doc/results.rst#dumps) | none | sealed 42,318 cycles after the line dropped | `top-smoke_dump` |
-| [Large build, 375 entries, two lanes](doc/results.rst#dumps) | completes | sealed 152,181 cycles after the line dropped | `top-large_dump` |
+| [Small dump, 40 entries (16 pages)](doc/results.rst#dumps) | none | sealed 42,454 cycles after the line dropped | `top-smoke_dump` |
+| [Large build, 375 entries, two lanes](doc/results.rst#dumps) | completes | sealed 152,165 cycles after the line dropped | `top-large_dump` |
 | [Large build under faults, with backpressure](doc/results.rst#dumps) | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, poisoned slots read on both lanes, an energy cut, a reset in DRAIN | `top-large_prog_fail` and three more |
 | [Full-size dump, 8,192 entries](doc/results.rst#full-size-dump) | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages, all matching the model, one run (seed 33) | `measure-dump` (outside `make test`) |
 | [Phase budgets that run out mid-phase, small build](doc/results.rst#phase-budgets) | results as the model, every time-out in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400 | `top-budget_shed` and four more |
-| [DRAIN budget on the large build](doc/results.rst#phase-budgets) | the same checks, both lanes reading at the expiry | 210 of 400 entries dumped with half the measured DRAIN | `top-large_budget_drain` |
+| [DRAIN budget on the large build](doc/results.rst#phase-budgets) | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN | `top-large_budget_drain` |
 | [Budgets at the cycle a phase ends anyway, power returns at an expiry](doc/results.rst#budgets-at-the-edges) | outcomes the specification fixes, predicted by the model | SHED budgets of 41 and more log no time-out, 40 times out in cycle 41 | `top-budget_edges`, `top-budget_return` |
 | [Budgets in a repeat dump or before the first journal page](doc/results.rst#repeat-dumps-and-early-journal-budgets) | outcomes the specification fixes, predicted by the model | a DRAIN budget of 200,000 cycles in a repeat dump times out in cycle 200,001 | `top-budget_repeat_drain`, `top-budget_journal_early` |
 | [JOURNAL budgets during a journal page read or at its issue](doc/results.rst#journal-reads) | seal, truncation mark, event log and resume as the model predicts | on the small build the seal holds 9 of 16 journal pages, marked truncated | `top-budget_journal_read` and two more |
@@ -170,18 +170,18 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,747 cycles (14.9 ms) at 40 cycles and 5,054,086 (15.8 ms) at 8,000 with retry off, as the model predicts (seed 33), on the RTL with read retry; 2 cycles more each than before read retry | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
 | [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder, on the walk across all dies before read retry | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the RTL with read retry | `power-cut` |
-| [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 13 of 13 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die. Three added later pass on their own runs: a default-level copy kept against a lower shifted one whose verdict comes later, a kept seal copy replaced in the second round, dies with several drifted blocks | `top-retry_levels` and fifteen more |
+| [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 16 of 16 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die, a default-level copy kept against a lower shifted one whose verdict comes later, a kept seal copy replaced in the second round, dies with several drifted blocks | `top-retry_levels` and fifteen more |
 | [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
 | [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed | `power-cut-drift` (outside `make test`) |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the RTL with read retry | `make coverage` |
-| [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 proved equivalent, 2 waived, on the RTL with read retry. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the current RTL | `make coverage` |
+| [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 equivalent (proved on the RTL with read retry) and 2 waived, on the current RTL. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 472,234 cells, 126 of them macros, on the current RTL | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +360.7 ps, and +3,078.1 ps on the power-good route held to one period, on the current RTL | `make synth` (outside CI) |
-| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the RTL with read retry, sealed 152,181 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
+| [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the current RTL, sealed 152,165 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs low in the reset cycle before the first edge, and known and at level in all 500 cycles after it, on the netlist of the current RTL | `netlist-xstart` (outside CI) |
 | [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 61 min 43 s on eight cores on the current RTL with its six new tests, beside two layouts and a netlist build with the machine in swap, over the target. On the RTL with read retry: 29 min 16 s on eight cores with the machine to itself, and 90 min 52 s on two cores beside a layout in swap, 52 s over the target | `.ci/run` |
 
@@ -213,7 +213,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 98,660 | 94,124 | 22 | 66,278 | 42% | +26.4 | +55.2 | +171.6 | -28.4 | +2.7 | 0 | 0 | pass, with read retry |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic | 40,764 | 26 | 31,573 | 42% | +64.3 | +82.8 | +237.5 | -9.0 | +4.6 | 0 | 0 | pass, on the release RTL |
-| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 | 19,037 | 2 | 7,948 | 44% | +287.7 | +31.5 | +641.5 | +15.7 | +25.5 | 0 | 0 | pass, with read retry |
+| `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 (RTL with read retry) | 18,990 | 2 | 7,948 | 45% | +351.9 | +44.0 | +573.4 | +12.8 | +14.8 | 0 | 0 | pass, on the current RTL with `o_irq`, PRDATA and PSLVERR gated in reset |
 | `psb_rdma` | LANES = 2, AXI_DATA_W = 256, ENTRIES = 8192 | 20,525 (RTL with read retry) | 21,209 | 20 | 21,053 | 43% | +204.9 | +17.9 | +488.1 | +25.3 | +25.3 | 0 | 0 | pass, on the current RTL with ARVALID gated in reset |
 | `psb_fence` | none | 12,699 | 12,689 | 0 | 4,105 | 42% | +545.2 | +50.1 | +726.1 | +8.0 | +23.8 | 0 | 0 | pass |
 | `psb_pwrmon` | none | 8,883 | 8,793 | 0 | 2,809 | 42% | +522.9 | +36.7 | +765.7 | +20.5 | +35.0 | 0 | 0 | pass, with the power-good route held to one period (54.3 ps at WC) |
@@ -228,7 +228,6 @@ and each block's runs. Slacks are in picoseconds.
 | Layout of the large build's `psb_fq` | not routed in ten runs. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on this RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
 | Layout of `psb_ckpt` on the current RTL | the one run on the RTL with the journal tail taken whole was stopped in detailed routing, with 22,270 violations after the first pass and 17,833 at 40% of the second, after 63 minutes of global routing and 115 of detailed routing beside other layouts and CI with the machine in swap. The row is that of the release RTL |
-| Layout of `psb_regs` and `netlist-test` on the current RTL | `psb_regs` gates `o_irq`, PRDATA and PSLVERR with the reset on this RTL. Its one layout run was in detailed routing (6,752 violations after the first pass) and `netlist-test` was still building the new netlist when they were stopped for lack of time. The `psb_regs` row and the `netlist-test` figure are those of the RTL with read retry |
 | Layouts of the flash queue on the current RTL | `psb_fq_small` and the large `psb_fq` were not laid out again on the RTL with read retry, which adds an 8-bit read-level offset to each place of fq's read table and to the flash command, nor on the current RTL, which adds the settling of the pool total to `psb_fq_pool` and gates the command valids and status readies with the reset. Their rows are those of the walk across all dies. `psb_fq_small` takes about 144 minutes at 18.6 GB, which did not fit beside the other layouts of these changes |
 | CI time on the current RTL | the one clean-clone run on it took 61 min 43 s on eight cores, over the 30 minute target, beside two layouts, a netlist build and CI's own mutants, with the machine in swap (tests 3,259 s, mutants 1,078 s beside them, formal 126 s). No run with the machine to itself and no two-core run has been made on it. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
