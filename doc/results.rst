@@ -120,10 +120,11 @@ status is accepted. The dies together take 64 pages of 17,056 bytes every
 68,132 cycles or so, which is 16 bytes a cycle or 5.12 GB/s at 320 MHz.
 
 The target is a seal within 2.6 million cycles of the qualified fault. The
-dump was sealed after 2,499,114 cycles, with 2,189 pages (2,048 data, 128
+dump was sealed after 2,499,194 cycles, with 2,189 pages (2,048 data, 128
 journal, 4 bitmap, 8 tag), all matching the model. The figure comes from one
-run of ``measure-dump`` (seed 33) on the release RTL, not from a CI run. The
-target runs outside ``make test``, and the run took 132 s with the testbench
+run of ``measure-dump`` (seed 33) on the current RTL, not from a CI run,
+because the target runs outside ``make test``. The release RTL sealed the
+same dump after 2,499,114 cycles, and its run took 132 s with the testbench
 built without coverage.
 
 Phase budgets

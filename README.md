@@ -157,7 +157,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Small dump, 40 entries (16 pages)](doc/results.rst#dumps) | none | sealed 42,454 cycles after the line dropped | `top-smoke_dump` |
 | [Large build, 375 entries, two lanes](doc/results.rst#dumps) | completes | sealed 152,165 cycles after the line dropped | `top-large_dump` |
 | [Large build under faults, with backpressure](doc/results.rst#dumps) | dump, seal, entry status and resume match the model | 16 program failures on 10 channels, poisoned slots read on both lanes, an energy cut, a reset in DRAIN | `top-large_prog_fail` and three more |
-| [Full-size dump, 8,192 entries](doc/results.rst#full-size-dump) | sealed within 2.6 million cycles of the qualified fault | 2,499,114 cycles, 2,189 pages, all matching the model, one run (seed 33) | `measure-dump` (outside `make test`) |
+| [Full-size dump, 8,192 entries](doc/results.rst#full-size-dump) | sealed within 2.6 million cycles of the qualified fault | 2,499,194 cycles, 2,189 pages, all matching the model, one run (seed 33) on the current RTL | `measure-dump` (outside `make test`) |
 | [Phase budgets that run out mid-phase, small build](doc/results.rst#phase-budgets) | results as the model, every time-out in cycle B + 1 of its phase | SHED and QUIESCE time out in cycles 301 and 401 of budgets of 300 and 400 | `top-budget_shed` and four more |
 | [DRAIN budget on the large build](doc/results.rst#phase-budgets) | the same checks, both lanes reading at the expiry | 214 of 400 entries dumped with half the measured DRAIN | `top-large_budget_drain` |
 | [Budgets at the cycle a phase ends anyway, power returns at an expiry](doc/results.rst#budgets-at-the-edges) | outcomes the specification fixes, predicted by the model | SHED budgets of 41 and more log no time-out, 40 times out in cycle 41 | `top-budget_edges`, `top-budget_return` |
