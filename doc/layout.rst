@@ -424,11 +424,20 @@ its late end than the figures of the first run, and at that tree every slack
 is positive (+4.6 ps of BC hold), so the block passes. That run kept the unit
 clock at its figures through repair, without the updates of `The unit clock`_.
 
-A layout on the RTL that takes the journal tail whole was stopped in
-detailed routing, with 22,270 violations after the first pass and 17,833 at
-40% of the second. Global routing had taken 63 minutes and detailed routing
-115, beside other layouts and CI with the machine in swap, so the table
-keeps the figures above.
+The current RTL takes the journal tail whole, and laid out with the
+settings of the second layout the block passes with 40,862 cells, 31,573 µm²
+of core and 43% utilization, which gives the figures of the table. Clock
+tree synthesis found 1,420 endpoints short of hold and took 5,380 buffers,
+and global routing found 864 and took 4,524 more, with no setup violation.
+The detailed router went from 22,270 violations after its first pass to
+5,093, 4,309, 236, 7 and then none, in 110 minutes on six threads. The
+routed tree came out at 143.0 to 234.8 ps at BC and 235.0 to 341.5 ps at
+WC, inside the figures it was timed at, and every slack is positive in both
+timings, the worst being +11.8 ps of BC hold, from ``u_job.o_record_crc[4]``
+to a register file of the seal's CRC store (``u_seal.u_crc_odd``). The run took 175 minutes at a peak of 18.3 GB,
+beside the ``psb_regs`` layout and a netlist build. An earlier run of the
+same RTL, beside other layouts and CI with the machine in swap, was stopped
+in detailed routing.
 
 psb_resume
 ~~~~~~~~~~
