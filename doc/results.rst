@@ -428,11 +428,11 @@ Every page programmed before the cut is compared with the model, in trials
 with program failures too. The target is a resume that agrees with the
 model at 1,990 of 2,000 points.
 
-All 2,000 of 2,000 agreed on the RTL of the walk across all dies. The trials
-took 884 s in three simulator runs (trials 0 to 665, 666 to 1,331 and 1,332
-to 1,999 on seeds 40, 41 and 42), as ``make power-cut`` runs them by default,
-with the testbench built without coverage (``TOP_COVERAGE=0``) and beside a
-layout. ``top-power_cut_short`` agrees at 50 of 50 in ``make test``.
+All 2,000 of 2,000 agreed on the current RTL. The trials took 2,218 s in
+three simulator runs (trials 0 to 665, 666 to 1,331 and 1,332 to 1,999 on
+seeds 40, 41 and 42), as ``make power-cut`` runs them by default, with the
+testbench of ``make test`` (built with coverage) and beside a layout and a
+``.ci/run``. ``top-power_cut_short`` agrees at 50 of 50 in ``make test``.
 
 Of the trials, 667 were repeat dumps (322 from SEALED, 345 from IDLE). Their
 first dump was left incomplete by a failed seal in 216, by a page not placed
@@ -446,7 +446,7 @@ Page      Data     Journal Bitmap Tag Seal
 Trials    116      82      74     177 358
 ========= ======== ======= ====== === ====
 
-In 2 of those trials a page was not placed before a seal that reached flash.
+In 1 of those trials a page was not placed before a seal that reached flash.
 
 A cut can fall in more than one place, for example in one page's transfer
 while another page programs. The cuts fell as follows.
@@ -454,20 +454,21 @@ while another page programs. The cuts fell as follows.
 =========================== ============== ============
 Where the cut fell          Ordinary dumps Repeat dumps
 =========================== ============== ============
-Data page transfer          229            53
-Journal page transfer       89             55
-Bitmap page transfer        80             57
-Tag page transfer           390            204
-Seal page transfer          212            137
-Data page program           45             10
-Journal page program        18             10
-Bitmap page program         20             19
-Tag page program            87             40
-Seal page program           45             32
+Data page transfer          224            52
+Journal page transfer       91             55
+Bitmap page transfer        79             55
+Tag page transfer           394            204
+Seal page transfer          209            132
+Data page program           50             12
+Journal page program        18             7
+Bitmap page program         21             18
+Tag page program            83             37
+Seal page program           51             32
 With a retarget pending     103            63
-Between seal copies         46             44
-Before the first page       18             9
-After the seal              208            101
+Between pages               2              1
+Between seal copies         47             44
+Before the first page       20             12
+After the seal              206            103
 After a seal that failed    11             3
 =========================== ============== ============
 

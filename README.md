@@ -169,7 +169,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Pass bounds of the walk](doc/interface.rst#bounds) | each pass within the specification's bound | passes at read times of 40 and 8,000 cycles, and in the resume tests of `make test` whose channels never pause | `top-large_walk_bound` and the resume tests |
 | [Resume of the full-size dump](doc/results.rst#full-size-resume) | within 6.4 million cycles from RESUME to `RESUME_DONE`, at read times of 40 and 8,000 cycles, results as the model predicts | 4,777,747 cycles (14.9 ms) at 40 cycles and 5,054,086 (15.8 ms) at 8,000 with retry off, as the model predicts (seed 33), on the RTL with read retry; 2 cycles more each than before read retry | `measure-resume-fast`, `measure-resume-slc` (outside `make test`) |
 | [Full-size resume with the scan list shuffled, and on the small build](doc/results.rst#full-size-resume) | the same | 5,056,273 cycles shuffled at 8,000 cycles, and 3,005,093 (9.4 ms) on the small build's one decoder, on the walk across all dies before read retry | `measure-resume-order`, `measure-resume-small` (outside `make test`) |
-| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the RTL with read retry | `power-cut` |
+| [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the current RTL | `power-cut` |
 | [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 16 of 16 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die, a default-level copy kept against a lower shifted one whose verdict comes later, a kept seal copy replaced in the second round, dies with several drifted blocks | `top-retry_levels` and fifteen more |
 | [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
 | [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed | `power-cut-drift` (outside `make test`) |
