@@ -625,13 +625,11 @@ without coverage and other simulations beside it. Run again once ``psb_top``
 gained the assertion of one read per die at the channel ports, on the
 coverage build of ``.ci/run``, it gave the same 5,220,940 cycles in 689 s.
 
-``power-cut-drift`` agreed with the model at 300 of 300 trials, in 247 s on
-three simulator runs (trials 0 to 99, 100 to 199 and 200 to 299 on seeds 140,
-141 and 142). ``power-cut``, with retry off, agreed at 2,000 of 2,000 on the
-RTL with read retry as well, in 945 s on its default three runs. Both were
-run again once ``psb_top`` gained the assertion of one read per die at the
-channel ports, with the same results: 300 of 300 in 243 s, and 2,000 of
-2,000 in 2,960 s beside two layouts and the tests of ``.ci/run``.
+``power-cut-drift`` agrees with the model at 300 of 300 trials on the
+current RTL, in three simulator runs (trials 0 to 99, 100 to 199 and 200 to
+299 on seeds 140, 141 and 142). They took 1,872 s at a low priority beside a
+layout and a ``.ci/run``. ``power-cut`` with retry off is in
+`Power-cut trials`_.
 
 Health test and event log
 -------------------------

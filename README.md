@@ -172,7 +172,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Power-cut trials](doc/results.rst#power-cut-trials) | resume agrees with the model at 1,990 of 2,000 points | 2,000 of 2,000 agreed with retry off, on the current RTL | `power-cut` |
 | [Read retry cases](doc/results.rst#read-retry) | result, manifest and its level words, counters and `RETRY_FAIL` as the model predicts | 16 of 16 pass: a block at the last level only, a trailer and a seal copy recovered, a page falling to its duplicate and to the fall-back, retry off, a fault in a retry of a trailer and in one of the seal check, table writes refused in RESUME, a program-disturbed erased page, shifted failed programs beside their retargets, one dump at two read times with equal results, heavy drift with `RESUME_DONE` kept, a torn page on every die, a default-level copy kept against a lower shifted one whose verdict comes later, a kept seal copy replaced in the second round, dies with several drifted blocks | `top-retry_levels` and fifteen more |
 | [Full-size resume with a quarter of the scan list drifted](doc/results.rst#read-retry) | within 6.4 million cycles at a read time of 8,000 cycles, results as the model predicts | 5,220,940 cycles (16.3 ms), 17 of 66 entries drifted to the last two levels, 21 reads retried and recovered, as the model predicts (seed 33) | `measure-resume-drift` (outside `make test`) |
-| [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed | `power-cut-drift` (outside `make test`) |
+| [Power-cut trials with drifted blocks, retry on](doc/results.rst#read-retry) | resume agrees with the model at 298 of 300 points | 300 of 300 agreed, on the current RTL | `power-cut-drift` (outside `make test`) |
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
