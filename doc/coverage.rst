@@ -101,7 +101,7 @@ Branches     at least 90%   98.6%    1,465 of 1,486
 Cover props  listed only    30 of 34 see below
 ============ ============== ======== ===========
 
-``make coverage`` merged 109 simulator runs of 107 test targets in 6 s, and
+``make coverage`` merged 109 simulator runs of 107 test targets in 5 s, and
 writes the uncovered lines and branches to ``build/cov/uncovered.txt``.
 
 Three cover properties of the resume walk were never hit. Two passing
@@ -111,10 +111,10 @@ whose full read was not yet commanded (``c_dropped_want``), and no seal copy
 arrived below a kept copy of the same page (``c_same_page_lower`` in
 ``psb_resume_newest``). The last one cannot happen at the top level, because
 a die reads its entries in list order, so the second copy of a page always
-sits higher. A trailer verdict and a page verdict taken in the same cycle
-(``c_scan_and_fetch_verdicts``), never hit on the RTL of the walk, is hit
-now. The verdicts of two copies in consecutive cycles
-(``c_same_seq_back_to_back`` in ``psb_resume_fetch``) are hit by
+sits higher. A trailer verdict and a page verdict in the same cycle
+(``c_scan_and_fetch_verdicts``) are hit by ``top-full_chain`` and
+``top-large_dram_errors``, and the verdicts of two copies in consecutive
+cycles (``c_same_seq_back_to_back`` in ``psb_resume_fetch``) by
 ``top-large_copy_adjacent``.
 
 Of the eleven cover properties of read retry, ten are hit. Three of them are
@@ -133,21 +133,15 @@ hit by these tests:
   ``top-retry_drifted_entries``. In pass 2 a die moves on to a later entry
   whose remembered level from pass 1 is not the default.
 
-``c_two_fails`` in ``psb_resume_result`` is still never hit. The result
-block takes failed trailer reads on one input and failed page reads on the
-other, so the property needs a trailer read and a page read that both fail
-every attempt to give their verdicts in the same cycle. On the small build
-both reads go through its one decoder, whose codewords leave in the order
-they went in. A sweep of the read time of the trailer's channel over 61
-values from 7,382 to 8,072 cycles, with the page's channel at 40, put the
-page's verdict between 689 cycles before and 6,210 cycles after the
-trailer's, and never in the same cycle. A test on the large build, with the
-two reads on different decoders and read times that line them up, is still
-to be written.
+``c_two_fails`` in ``psb_resume_result`` is not hit. The result block
+takes failed trailer reads on one input and failed page reads on the other,
+so the property needs a trailer read and a page read that both fail every
+attempt to give their verdicts in the same cycle. On the small build both
+reads go through its one decoder, whose codewords leave in the order they
+went in. The large build has two decoders, but no test of ``make test``
+puts the two reads on different decoders with read times that line them up.
 
-The README lists the unhit properties among the known issues. Line 98 of
-``psb_resume_pkg`` is the ``if ... return`` line of the level order, which
-Verilator does not record (see above).
+The README lists the unhit properties among the known issues.
 
 The uncovered code that is left shows where the top-level tests are thin:
 
@@ -156,16 +150,13 @@ The uncovered code that is left shows where the top-level tests are thin:
   branch of mutation row m28 (waived, see ``doc/mutants.rst``). A record is
   only taken while drain is on and before a close begins, and at the top
   level drain cannot end, nor a close begin, while a record is held.
-* In ``psb_ckpt_journal``, the arm that goes straight to ``RUN_DONE`` after
-  the bitmap when there are no tag pages (line 119) is never taken, because
-  both builds have tag pages. Line 256 makes the whole ring the tail when
-  the end, rounded up to 1 KiB, meets the start, rounded down, although the
-  two pointers differ (a start of 0x600 with an end of 0x200, for example).
-  No top-level test sets the journal pointers that way.
+* In ``psb_ckpt_journal``, the arm of the ``?:`` that goes straight to
+  ``RUN_DONE`` after the bitmap when there are no tag pages (line 118) is
+  never taken, because both builds have tag pages (2 and 8).
 * In ``psb_fq_pool``, the clamp of a pool count written above the list
-  length (line 153) is not reached, because ``psb_regs`` already refuses
+  length (line 170) is not reached, because ``psb_regs`` already refuses
   such a write to the window. The guard for a short last group of the pool
-  page sum (line 227) is always true, since both builds have a multiple of
+  page sum (line 244) is always true, since both builds have a multiple of
   eight die slots (32 and 64). In ``psb_fq_die``, no top-level test fails a
   program on a die that is already refilling (line 161), or makes a refill
   fetch wait because a window access holds the block list RAM in the same
@@ -178,14 +169,14 @@ The uncovered code that is left shows where the top-level tests are thin:
   multiple of 1 KiB and data, seal and tag pages always carry the full
   payload, so every job ends on a word boundary.
 * ``psb_pwrmon_health`` (line 161), ``psb_regs`` (line 506) and
-  ``psb_resume_seal`` (line 236) each have a ``default`` item in a fully
+  ``psb_resume_seal`` (line 226) each have a ``default`` item in a fully
   decoded case over a two-bit state with four named values.
-* In ``psb_seq``, the ``default`` item of the command case (line 448) is
+* In ``psb_seq``, the ``default`` item of the command case (line 450) is
   not reached, because ``psb_regs`` refuses a command code above
   ``CMD_RESUME``. No top-level test makes
   the sequencer wait in ``STEP_QUIESCE_IDLE`` for the fence, the wcq or a
-  pending checkpoint command (line 302), or wait in ``STEP_DRAIN_END`` for
-  the previous checkpoint command to be taken (line 331).
+  pending checkpoint command (line 304), or wait in ``STEP_DRAIN_END`` for
+  the previous checkpoint command to be taken (line 333).
 * ``psb_regs_cfg`` never takes the full-width arm of ``low_mask`` (line
   135), because every field that calls it is narrower than 32 bits.
   ``psb_regs_log`` (line 174) and ``psb_resume_result`` (line 56) have a
@@ -196,23 +187,23 @@ The uncovered code that is left shows where the top-level tests are thin:
   are counted as never taken, but they do run. Every block list write from
   the testbench passes line 173, and in the merged data the body of each
   function is entered more often than the ``else`` of its first ``if`` is
-  taken (16,039,297 against 15,509,533 times for ``pool_value_ok``). These
+  taken (17,241,141 against 16,560,712 times for ``pool_value_ok``). These
   and the first line of ``next_level`` in ``psb_resume_pkg`` (line 98)
   are the only ``if ... return`` statements in the RTL, and Verilator
   5.052 records no hit for any of them.
 * In ``psb_resume_scan``, no top-level test gives pass 1 a trailer that
-  decodes but fails its header check or is out of range (lines 412 and 413),
-  or ends pass 1 without a valid generation (lines 421 to 423 and the
-  ``else`` arm of line 607). The clamps of ``PAGES_PER_BLOCK`` to 512 pages
-  (line 564) and of ``RETRY_COUNT`` to 8 (line 576) are not reached, because
-  the write checks already refuse larger values. In ``psb_resume_walk`` the
-  ``default`` item of the verdict state case (line 419) is not reached,
+  decodes but fails its header check (lines 412 and 413), or ends pass 1
+  without a valid generation (lines 421 to 423 and the ``else`` arm of line
+  607). The clamps of ``PAGES_PER_BLOCK`` to 512 pages (line 564) and of
+  ``RETRY_COUNT`` to 8 (line 576) are not reached, because the write checks
+  already refuse larger values. In ``psb_resume_walk`` the
+  ``default`` item of the verdict state case (line 408) is not reached,
   since the state has three named values that cycle in order. In
-  ``psb_resume_seal`` no copy passed at a shifted level while a lower copy
-  was already kept (the ``else`` of line 205), since no test has two seal
-  copies that both pass only at shifted levels.
+  ``psb_resume_seal``, no test of ``make test`` has a copy pass at a shifted
+  level while a lower copy is already kept (the ``else`` of line 195).
 * In ``psb_wcq``, no top-level test has the insert and the flush buffer
   holding a request at the same time, so the age order between them (lines
   291 to 296) is never set. The ``default`` item of the flush operation
-  case (line 406) is not reached, because the flush port has the type of a
-  three-value enum and the host BFM drives only those values.
+  case (line 406) cannot be reached. The case runs only after the check at
+  lines 346 to 350 has passed, and that check refuses any other flush
+  operation.
