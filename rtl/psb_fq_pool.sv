@@ -304,7 +304,10 @@ module psb_fq_pool
   // Settling. A count written in W_ACCESS reaches POOL_OK SETTLE + 1 cycles
   // later (count, group sums, block sum, pages, flag), and a configuration
   // or reserve change sooner, so the flag is settled once SETTLE cycles have
-  // passed with no change.
+  // passed with no change. The flag is taken from the counter alone, so that
+  // no input reaches the port in the same cycle (sequencer's ARM path). A
+  // change therefore clears it one cycle later, still ahead of any ARM that
+  // a later transfer can start.
   assign watch = {i_cfg.chan_enable, i_cfg.dies, i_cfg.pages_per_block, i_cfg.bitmap_len};
   assign pool_change = watch != watch_r ||
       (win_state_r == W_ACCESS && win_write_r && (win_is_count || win_is_reserve));
@@ -320,7 +323,7 @@ module psb_fq_pool
     end
   end
 
-  assign o_pool_settled = settle_r == '0 && !pool_change;
+  assign o_pool_settled = settle_r == '0;
 
 `ifndef SYNTHESIS
   property p_reply_once;
@@ -338,7 +341,7 @@ module psb_fq_pool
   else $error("psb_fq_pool window active in reset");
 
   property p_change_unsettles;
-    @(posedge i_clk) disable iff (!i_rst_n) pool_change |-> !o_pool_settled ##1 !o_pool_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) pool_change |=> !o_pool_settled [* SETTLE];
   endproperty
   a_change_unsettles :
   assert property (p_change_unsettles)
