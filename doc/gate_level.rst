@@ -24,7 +24,7 @@ the macros (``syn/models``) in the wcq unit test at 8,192 entries and in
 
 The figures below come from a ``make synth`` run on the current RTL, with
 the journal tail, the ARM wait and the outputs gated in reset, which took
-44 minutes (Yosys 37.9 minutes at a peak of 1.5 GB) beside two layouts and
+44 minutes (Yosys 25.4 minutes at a peak of 1.5 GB) beside a layout and
 simulations. The RTL of read retry
 gave 475,880 cells, 126 of them macros, and +343.0 ps on the same worst
 path, the RTL of the resume walk across all dies 455,945 cells, 121 of them
@@ -34,7 +34,7 @@ of them macros, and +358.2 ps.
 ======================== ======================== ==============================================
 Figure                   Target                   Measured
 ======================== ======================== ==============================================
-Whole large build        fits the flow, memories  472,234 cells, 126 of them macros, 166,605 µm²
+Whole large build        fits the flow, memories  471,872 cells, 126 of them macros, 167,947 µm²
                          in macros                of chip area in ``synth_stat.txt``
 ======================== ======================== ==============================================
 
@@ -76,7 +76,7 @@ slow corner uses as it is.
      - +1,129.3 ps
      - ``i_fr_tvalid[7]`` to ``u_fq.u_read`` ``full_tag_r[0]``
    * - through the repeat-dump chain of ckpt
-     - +1,924.9 ps
+     - +1,925.0 ps
      - ``u_ckpt.u_chain``
    * - through the repeat-dump chain of seq
      - +2,406.1 ps

@@ -179,7 +179,7 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the current RTL | `make coverage` |
 | [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 equivalent (proved on the RTL with read retry) and 2 waived, on the current RTL. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
-| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 472,234 cells, 126 of them macros, on the current RTL | `make synth` (outside CI) |
+| [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 471,872 cells, 126 of them macros, on the current RTL | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +360.7 ps, and +3,078.1 ps on the power-good route held to one period, on the current RTL | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the current RTL, sealed 152,165 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs low in the reset cycle before the first edge, and known and at level in all 500 cycles after it, on the netlist of the current RTL | `netlist-xstart` (outside CI) |
