@@ -128,12 +128,13 @@ PNR_GRT_HOLD_MARGIN_psb_fq_small = 40
 # BC hold missed by 48.9 ps. Clock tree synthesis clusters the macro clock
 # pins in pairs within 20 µm, as in psb_fq. Clusters of one crashed it.
 PNR_CTS_ARGS_psb_fq_small = -macro_clustering_size 2 -macro_clustering_max_diameter 20
-# On the current RTL the macro placer put two in-flight table register files
-# 5 µm apart at the die edge, and the leaf buffer of one of them landed in
-# that gap more than 100 rows from a row, so detailed placement in clock tree
-# synthesis failed (DPL-0036). Wider halos leave rows between the macros, as
-# in psb_fq.
-PNR_HALO_psb_fq_small = 6 6
+# The macro placer put two in-flight table register files 5 µm apart at the
+# die edge, and the leaf buffer of one of them landed in that gap more than
+# 100 rows from a row, so detailed placement in clock tree synthesis failed
+# (DPL-0036). Rows reach to 1 µm from each macro here, which leaves rows in
+# such gaps. Halos of 6 µm, as in psb_fq, left the pool RAMs without a power
+# grid (PDN-0233).
+PNR_ROWS_HALO_psb_fq_small = 1 1
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304
