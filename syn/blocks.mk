@@ -131,10 +131,11 @@ PNR_CTS_ARGS_psb_fq_small = -macro_clustering_size 2 -macro_clustering_max_diame
 # The macro placer put two in-flight table register files 5 µm apart at the
 # die edge, and the leaf buffer of one of them landed in that gap more than
 # 100 rows from a row, so detailed placement in clock tree synthesis failed
-# (DPL-0036). Rows reach to 1 µm from each macro here, which leaves rows in
-# such gaps. Halos of 6 µm, as in psb_fq, left the pool RAMs without a power
-# grid (PDN-0233).
-PNR_ROWS_HALO_psb_fq_small = 1 1
+# (DPL-0036). Halos of 4 µm leave rows in such gaps. Halos of 6 µm, as in
+# psb_fq, left the pool RAMs without a power grid (PDN-0233), and rows
+# reaching to 1 µm of each macro left channels the grid could not repair
+# (PDN-0179).
+PNR_HALO_psb_fq_small = 4 4
 
 # whole units
 PNR_PARAMS_psb_resume = CHANNELS 16 DIES 4 DECODERS 2 MAX_PAGES 2304
