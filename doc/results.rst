@@ -428,7 +428,7 @@ Every page programmed before the cut is compared with the model, in trials
 with program failures too. The target is a resume that agrees with the
 model at 1,990 of 2,000 points.
 
-All 2,000 of 2,000 agreed on the current RTL. The trials took 2,218 s in
+All 2,000 of 2,000 agreed on the current RTL. The trials took 2,104 s in
 three simulator runs (trials 0 to 665, 666 to 1,331 and 1,332 to 1,999 on
 seeds 40, 41 and 42), as ``make power-cut`` runs them by default, with the
 testbench of ``make test`` (built with coverage) and beside a layout and a
@@ -627,8 +627,8 @@ coverage build of ``.ci/run``, it gave the same 5,220,940 cycles in 689 s.
 
 ``power-cut-drift`` agrees with the model at 300 of 300 trials on the
 current RTL, in three simulator runs (trials 0 to 99, 100 to 199 and 200 to
-299 on seeds 140, 141 and 142). They took 1,872 s at a low priority beside a
-layout and a ``.ci/run``. ``power-cut`` with retry off is in
+299 on seeds 140, 141 and 142). They took 771 s beside a layout, a
+``.ci/run`` and a netlist build. ``power-cut`` with retry off is in
 `Power-cut trials`_.
 
 Health test and event log
@@ -658,21 +658,26 @@ CI time
 
 We time ``.ci/run`` from a clean clone with an empty HOME. The target is 90
 minutes on two cores and 30 minutes on eight. The mutation run goes beside
-``make test``, so the two share one stage. The eight-core run of the
-current ``.ci/run`` had the machine to itself. The two-core run
-(``taskset -c 0,1``, ``CI_JOBS=2``) shared the machine with two layout runs
-and other builds on the remaining six cores. The release RTL's runs are given
-beside them.
+``make test``, so the two share one stage. Each run below says what else the
+machine was doing.
 
-The clean-clone run on the current RTL, with the six tests of the journal
-tail, ARM and reset mends, with eight jobs, took 61 min 43 s: lint and elab
-49 s, test 3,259 s with the mutants (1,078 s) beside it, coverage 6 s and
-formal 126 s, 17,035 CPU seconds in its stages. It passed every stage
-(lines 99.4%, branches 98.6%, 30 of 34 cover properties, 44 rows killed,
-m03 equivalent, 2 waived), and ``top-large_first_tie`` failed as its
-known-issue listing says. It ran beside the layouts of ``psb_ckpt``,
-``psb_seq`` and ``psb_regs`` and a netlist build, with the machine in swap,
-so it says nothing of the time on a quiet machine.
+The latest full run, with eight jobs, was made on the RTL just before its
+last change, which takes fq's pool-settled flag from its counter alone. It
+took 50 min 44 s: lint and elab 41 s, test 2,651 s with the mutants
+(1,060 s) beside it, coverage 5 s and formal 147 s, 14,958 CPU seconds in
+its stages. It passed every stage (lines 99.4%, branches 98.6%, 30 of 34
+cover properties, 44 rows killed, m03 equivalent, 2 waived), and
+``top-large_first_tie`` failed as its known-issue listing says. It ran
+beside the ``psb_fq_small`` layout and two measurement runs, so it says
+nothing of the time on a quiet machine. An earlier run of that RTL beside
+three layouts and a netlist build, with the machine in swap, took
+61 min 43 s. A run on the current RTL was stopped after 51 minutes, with 31
+of its tests done, to leave the cores to the ``psb_fq_small`` layout. On the
+current RTL, ``test-fq``, ``top-arm_after_write``,
+``top-large_arm_after_write``, ``top-arm_fault_wait``,
+``top-reset_outputs``, ``top-regs_cases``, ``top-smoke_dump``,
+``top-apb_reset_cross`` and ``top-large_dump`` pass, with the same figures,
+and ``make lint`` passes.
 
 The clean-clone run on the RTL with read retry, with eight jobs, took
 34 min 9 s: lint and elab 81 s, test 1,692 s with the mutants (743 s) beside
