@@ -1127,6 +1127,31 @@ decide. That path runs from an input straight to an output through the
 read table's select of the request's die (see `psb_fq`_). The run took
 144 minutes at a peak of 18.6 GB beside another layout.
 
+The current RTL adds the settling of the pool total to ``psb_fq_pool`` and
+gates the command valids and status readies with the reset. With the
+settings of the seventh run, clock tree synthesis failed there: the macro
+placer had put two in-flight table register files 5 µm apart at the die
+edge, with no rows between them, and detailed placement could not place the
+leaf buffer of one of them (DPL-0036). With halos of 6 µm the run reached
+global routing, where ``o_pool_settled`` missed WC setup by 340 ps. The flag
+then came from the configuration inputs through a compare in the same
+cycle, a path from an input straight to an output, so the RTL now takes it
+from the settling counter alone. On that RTL, halos of 6 µm left the pool
+RAMs without a power grid (PDN-0233), and rows reaching to 1 µm of each
+macro left channels that the grid could not repair (PDN-0179). Halos of
+4 µm (``PNR_HALO_psb_fq_small``) leave rows between the macros.
+
+With those halos and the rest as in the seventh run, clock tree synthesis
+built 194.1 to 289.6 ps at BC and 290.8 to 413.6 ps at WC on placement
+parasitics and met the hold margin with 10,853 buffers, and global routing
+gave 159.5 to 230.7 ps and 258.5 to 346.9 ps, where repair found 1,034
+endpoints short of the 40 ps margin and took 648 buffers, with no setup
+violation. The detailed router went from 14,694 violations after its first
+pass to 2,124 after its second and 1,403 after its third, in 103 minutes on
+four threads at a peak of 17.9 GB. The run was stopped in the fourth pass
+for lack of time, so the table keeps the figures of the walk across all
+dies.
+
 psb_regs
 ~~~~~~~~
 
