@@ -128,11 +128,11 @@ the netlist of the current RTL it passes: 375 entries were sealed 152,165
 cycles after the line dropped, as the RTL does in ``top-large_dump``, and
 the dump of 107 pages (94 data, 2 journal, 2 bitmap, 8 tag, none bad) and
 the entry status are as the model predicts. The build took 5,936 s with two
-C++ jobs beside a layout, a ``.ci/run`` and simulations, and the run 106 s. The netlists of read
-retry, of the walk across all dies and of the release RTL passed too, each
-sealed 152,181 cycles after the line dropped, as on its RTL. A build of an
-older netlist took 1,260 s, of which Verilator took 405 s and 7.5 GB (653
-C++ files) and the C++ compile with three jobs the rest.
+C++ jobs beside a layout, a ``.ci/run`` and simulations, and the run 106 s.
+The netlists of read retry, of the walk across all dies and of the release
+RTL passed too, each sealed 152,181 cycles after the line dropped, as on its
+RTL. A build of an older netlist took 1,260 s, of which Verilator took 405 s
+and 7.5 GB (653 C++ files) and the C++ compile with three jobs the rest.
 
 From an all-X start
 ~~~~~~~~~~~~~~~~~~~
@@ -171,10 +171,10 @@ The target is every control output known and at its reset level from the
 first cycle after reset. On the netlist of the ``make synth`` run above, all
 18 checked outputs were low in the reset cycle before the first edge, and
 known and at level in all 500 cycles after it. The compile took 62 s and
-the run 98 s, beside a layout and simulations. The netlists of read retry and of the
-walk across all dies passed the checks after reset, when the bench did not
-yet check the reset cycle, and 8 of the outputs were then unknown before
-the first edge. On the release netlist the compile took 38 s and the
+the run 98 s, beside a layout and simulations. The netlists of read retry
+and of the walk across all dies passed the checks after reset, when the
+bench did not yet check the reset cycle, and 8 of the outputs were then
+unknown before the first edge. On the release netlist the compile took 38 s and the
 run 44 s. An earlier build of this bench, run by hand with
 ``+reset_cycles=0``, failed with 16 outputs unknown in every cycle, so the
 check does see a netlist that is not reset.
