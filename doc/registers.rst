@@ -300,6 +300,12 @@ because its entry is not free also waits behind earlier acknowledgments
 that ``i_ack_ready`` holds back. The exact cycle, and so the order of these
 events against others in the log, is free.
 
+Host protocol errors that pulse in one cycle give a single ``HOST_PROTOCOL``
+event. The errors of admissions, completions and abandons taken in one cycle
+that concern whether a tag is in flight always pulse together. For example,
+a duplicate admission and an abandon of a free tag taken in one cycle add
+one to ``EVENT_COUNT16`` and write one log entry.
+
 ``LOG_CYCLE`` is a 32-bit counter that reads zero in the first cycle after
 reset and increases by one every cycle, wrapping after 2^32 cycles (about
 13.4 s at 320 MHz). Reading it gives firmware the present time on the same

@@ -84,6 +84,7 @@ module psb_host_bfm
   int quiesce_delay = 30;
   int quiesce_waited;
   longint unsigned last_admit_cycle;
+  longint unsigned last_abandon_cycle;
   completion_t acks[$];
   bit keep_acks;
 
@@ -243,6 +244,12 @@ module psb_host_bfm
         o_fl_entry <= ENTRY_W'(flush_queue[0].entry);
       end
     end else begin
+      // Tag errors of one cycle give one HOST_PROTOCOL pulse. An entry that
+      // is not free is found later by wcq and counts on its own, so tests
+      // keep it away from other errors.
+      bit tag_error;
+      tag_error = 0;
+
       // completions see the tags as they were before this cycle's admissions
       if (o_cmp_valid && i_cmp_ready) begin
         completion_t item;
@@ -253,7 +260,8 @@ module psb_host_bfm
         free = entry_free(item.entry);
         item.accept_cycle = cycle;
         item.expected = (!in_flight || !free) ? EXPECT_REFUSE : open_now();
-        if (!in_flight || !free) host_protocol_expected++;
+        if (!in_flight) tag_error = 1;
+        else if (!free) host_protocol_expected++;
         if (item.expected != EXPECT_REFUSE) entry_pending[item.entry] = 1;
         tag_in_flight[item.tag] = 0;
         waiting_ack.push_back(item);
@@ -262,7 +270,7 @@ module psb_host_bfm
       if (o_adm_valid && i_adm_ready) begin
         tag_item_t item;
         item = admit_queue.pop_front();
-        if (tag_in_flight[item.tag]) host_protocol_expected++;
+        if (tag_in_flight[item.tag]) tag_error = 1;
         tag_in_flight[item.tag] = 1;
         admitted++;
         last_admit_cycle = cycle;
@@ -270,10 +278,12 @@ module psb_host_bfm
       if (o_abn_valid && i_abn_ready) begin
         tag_item_t item;
         item = abandon_queue.pop_front();
-        if (!tag_in_flight[item.tag]) host_protocol_expected++;
+        if (!tag_in_flight[item.tag]) tag_error = 1;
         tag_in_flight[item.tag] = 0;
         abandoned++;
+        last_abandon_cycle = cycle;
       end
+      if (tag_error) host_protocol_expected++;
       if (o_fl_valid && i_fl_ready) begin
         flush_item_t item;
         item = flush_queue.pop_front();

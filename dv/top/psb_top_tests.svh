@@ -699,6 +699,37 @@ task automatic test_fence_cases();
     u_host.abandon(tag);
     u_host.wait_idle();
   end
+
+  // two tag errors in one cycle give one event: a duplicate admission of
+  // 600, an abandon of 601 and a completion of 602, taken two at a time
+  u_host.admit(600);
+  u_host.wait_idle();
+  count = 5;
+  for (int pair = 0; pair < 3; pair++) begin
+    string name;
+    name = pair == 0 ? "a duplicate admission and a stray abandon in one cycle" :
+        pair == 1 ? "a duplicate admission and a stray completion in one cycle" :
+        "a stray abandon and a stray completion in one cycle";
+    for (int tries = 0; tries < 8; tries++) begin
+      longint unsigned taken[$];
+      u_host.acks.delete();
+      if (pair != 2) u_host.admit(600, 20 + tries);
+      if (pair != 1) u_host.abandon(601, 20 + tries);
+      if (pair != 0) u_host.complete(602, 40 + tries, 0, 64'h6666, 20 + tries, 0);
+      u_host.wait_idle();
+      if (pair != 2) taken.push_back(u_host.last_admit_cycle);
+      if (pair != 1) taken.push_back(u_host.last_abandon_cycle);
+      if (pair != 0) taken.push_back(u_host.acks[0].accept_cycle);
+      if (taken[0] == taken[1]) begin
+        count++;
+        protocol_step(name, count);
+        break;
+      end
+      count += 2;
+      protocol_step({name, " (taken apart)"}, count);
+      if (tries == 7) tb_error($sformatf("%s: the pair never met in one cycle", name));
+    end
+  end
   u_host.keep_acks = 0;
   u_apb.expect_read(REG_TAGS_IN_FLIGHT, u_host.tags_in_flight());
   foreach (u_host.tag_in_flight[tag]) if (u_host.tag_in_flight[tag]) u_host.abandon(tag);

@@ -239,5 +239,4 @@ and each block's runs. Slacks are in picoseconds.
 | The port check of the first-beat wait | it leaves out every cycle in which a trailer read is between its first and last beat, more than the specification's cycles of trailer beats, because the ports keep only those beats. The RTL assertion in `psb_fq_read` checks the exact rule |
 | What the coverage figures leave out | a continuous `assign` counts only through a `?:` in it, and the unit testbenches are not measured (`doc/coverage.rst`) |
 | Journal order in a dump (review case 97) | the seal records neither the journal pointers nor the ring offset of the tail's first byte, so a whole ring taken from a start in the middle of a KiB holds its newest bytes ahead of its oldest in the first KiB, and firmware must order the records by its own record format |
-| Host protocol errors in one cycle | `psb_fence` gives all the host protocol errors of one cycle a single `HOST_PROTOCOL` pulse, so two such errors in one cycle give one event, one count and one log entry, where the specification logs each. No test covers the case |
 | `top-large_first_tie` fails (review case 30) | no setup makes both lanes ask in the cycle that ARVALID first rises after reset, so the tie rule is proven inside `psb_rdma` instead (`formal-rdma-turn`, `doc/design_review.rst`). `make test` runs the test and reports the failure without failing |
