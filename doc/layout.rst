@@ -1027,8 +1027,8 @@ therefore fail on the path from ``i_rreq`` to ``o_rreq_ready``, which takes
 a register before its place is looked up, would take the path off the
 ports, but that changes the read table's handshake and was not made. Whole
 and flat at the small build's parameters, with 32 places instead of 64, the
-same path misses only against the figures of global routing (see
-`psb_fq_small`_).
+same path meets its budget, by 7.6 ps against the figures of global routing
+on the current RTL (see `psb_fq_small`_).
 
 The large build's ``psb_fq`` is not routed (see the README's known issues),
 and the flash queue is laid out whole and flat at the small build's parameters
@@ -1146,11 +1146,22 @@ built 194.1 to 289.6 ps at BC and 290.8 to 413.6 ps at WC on placement
 parasitics and met the hold margin with 10,853 buffers, and global routing
 gave 159.5 to 230.7 ps and 258.5 to 346.9 ps, where repair found 1,034
 endpoints short of the 40 ps margin and took 648 buffers, with no setup
-violation. The detailed router went from 14,694 violations after its first
-pass to 2,124 after its second and 1,403 after its third, in 103 minutes on
-four threads at a peak of 17.9 GB. The run was stopped in the fourth pass
-for lack of time, so the table keeps the figures of the walk across all
-dies.
+violation. On four threads beside other work, the detailed router went
+from 14,694 violations after its first pass to 2,124 after its second and
+1,403 after its third in 103 minutes, and that run was stopped for lack of
+time.
+
+The run with the same settings on eight threads, with the machine to
+itself, gives the figures of the table: the block passes at 48,009 cells.
+Its clock tree and global routing came out exactly as above, and the
+detailed router went from 14,694 violations through 2,124, 1,403, 37, 2 and
+2 to none in 48 minutes. At its own routed tree (135.3 to 204.4 ps at BC,
+229.1 to 315.7 ps at WC) every slack is positive, the worst being +33.1 ps
+of BC hold from ``u_place.table_waddr[2]`` to the write address of an
+in-flight table register file, the path that failed the fifth run. Against
+the figures of global routing the worst slacks are +7.6 ps of WC setup from
+``i_rreq[32]`` to ``o_rreq_ready`` and +9.1 ps of BC hold at an output. The
+run took 90 minutes in all at a peak of 19.5 GB.
 
 psb_regs
 ~~~~~~~~

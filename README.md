@@ -211,7 +211,7 @@ and each block's runs. Slacks are in picoseconds.
 | `psb_fq_done` | CHANNELS = 16, LANES = 2 | 22,925 | 21,629 | 0 | 9,213 | 31% | +173.6 | +49.6 | +367.2 | +22.3 | +47.7 | 0 | 0 | pass, also on the walk across all dies |
 | `psb_fq_die` | CHANNELS = 16, DIES = 4 | 14,529 | 14,831 | 0 | 6,357 | 37% | +213.2 | +62.8 | +1,018.5 | +12.0 | +32.1 | 0 | 0 | pass, also on the walk across all dies |
 | `psb_fq` | CHANNELS = 16, DIES = 4, LANES = 2, DECODERS = 2, MAX_PAGES = 2304, ENTRIES = 8192 | 26,585, and 20,834 in `psb_fq_place` (release RTL) | 53,045 | 14, and the two blocks above | 65,000 | 42% after clock tree synthesis | -269.8 after clock tree synthesis | | | | | | | not routed, on the walk across all dies: hold 28.2 ps short at `o_rreq_ready` after clock tree synthesis, and global routing did not converge |
-| `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 46,583 | 12 | 22,633 | 47% | -16.7 | +74.8 | +203.9 | +12.5 | +6.0 | 0 | 0 | pass, on the walk across all dies (not yet laid out on the current RTL, known issues) |
+| `psb_fq_small` (`psb_fq` whole and flat, small build) | CHANNELS = 8, DIES = 4, LANES = 1, DECODERS = 1, MAX_PAGES = 768, ENTRIES = 2048 | small build, not in `make synth` | 48,009 | 12 | 23,230 | 46% | +7.6 | +39.0 | +239.2 | +9.1 | +33.1 | 0 | 0 | pass, on the current RTL |
 | `psb_resume` | CHANNELS = 16, DIES = 4, DECODERS = 2, MAX_PAGES = 2304 | 98,660 | 94,124 | 22 | 66,278 | 42% | +26.4 | +55.2 | +171.6 | -28.4 | +2.7 | 0 | 0 | pass, with read retry |
 | `psb_ckpt` | ENTRIES = 8192, MAX_PAGES = 2304 | 41,104 without its own logic (release RTL) | 40,862 | 26 | 31,573 | 43% | +71.2 | +38.5 | +261.1 | +11.8 | +11.8 | 0 | 0 | pass, on the current RTL with the journal tail taken whole |
 | `psb_regs` | CHANNELS = 16, DIES = 4, ENTRIES = 8192, LANES = 2, DECODERS = 2 | 22,189 (RTL with read retry) | 18,990 | 2 | 7,948 | 45% | +351.9 | +44.0 | +573.4 | +12.8 | +14.8 | 0 | 0 | pass, on the current RTL with `o_irq`, PRDATA and PSLVERR gated in reset |
@@ -226,9 +226,8 @@ and each block's runs. Slacks are in picoseconds.
 | Item | Reason |
 |---|---|
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
-| Layout of the large build's `psb_fq` | not routed in ten runs, the last of them on the walk across all dies, and not laid out again on the RTL with read retry or on the current RTL. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on the RTL of the walk (`doc/layout.rst`) |
+| Layout of the large build's `psb_fq` | not routed in ten runs, the last of them on the walk across all dies, and not laid out again on the RTL with read retry or on the current RTL. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on the current RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| Layout of `psb_fq_small` on the current RTL | its one run that reached detailed routing on the current RTL, with halos of 4 µm, was stopped in the fourth pass of the detailed router for lack of time, with 1,403 violations left after the third (14,694 after the first). The earlier runs on this RTL stopped in clock tree synthesis on a leaf buffer that could not be placed, in the power grid, or in global routing on a 340 ps setup miss at `o_pool_settled`, which the RTL now takes from its settling counter alone. The row is that of the walk across all dies (`doc/layout.rst`) |
 | CI time on the current RTL | the latest full clean-clone run, on the RTL just before the pool-settled flag was taken from its counter, took 50 min 44 s on eight cores, over the 30 minute target, beside a layout and two measurement runs (tests 2,651 s, mutants 1,060 s beside them, formal 147 s). A run on the current RTL was stopped to leave the cores to the `psb_fq_small` layout, and the tests of the changed flag pass on it. No run with the machine to itself and no two-core run has been made on either. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
