@@ -1260,3 +1260,43 @@ its constraints. The rest came from the review of the rules that mend them.
        format.
      - none
      - open
+
+Host protocol errors
+--------------------
+
+Both rows below are cases where the text of the host interface asked for
+more events than ``psb_fence`` gives. The RTL stays as it is, and the text
+now says what it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+     - Status
+   * - 98
+     - With tag a in flight and tags b and c free, a duplicate admission of
+       a, an abandon of b and a completion of c are taken two at a time in
+       one cycle. The text logged each error, and the fence gives one
+       ``HOST_PROTOCOL`` pulse for each pair.
+     - low
+     - Errors that pulse in one cycle give one event, and the tag errors of
+       one cycle always pulse together. A protocol error carries no
+       argument, so a second event would tell firmware nothing more.
+     - top ``fence_cases`` (each of the three pairs in one cycle)
+     - passes
+   * - 99
+     - A completion of an in-flight tag naming a listed entry, accepted in
+       SHED after the fence closed. The text logged an error for an entry
+       that is not free, and the fence never sends such a completion to wcq,
+       so the entry is not looked up.
+     - low
+     - A completion accepted while admission is closed logs an error only
+       when its tag was not in flight.
+     - top ``fence_cases`` (a listed entry named in SHED in five
+       fault-and-return loops)
+     - passes

@@ -683,8 +683,10 @@ is *granted* only when all of these hold:
 * the tag was in flight,
 * the entry was free in wcq (not listed) when the insert was applied.
 
-Otherwise it is *refused* and a host protocol error is logged (a completion
-refused only because the fence was closed logs nothing). A granted
+Otherwise it is *refused*. A host protocol error is logged when the tag was
+not in flight, or when the entry was not free at the insert. A completion
+accepted while admission is closed is never inserted, so its entry is not
+looked up, and it logs an error only when its tag was not in flight. A granted
 acknowledgment is issued only after the entry has been inserted at the tail
 of its class list with the next acknowledgment stamp. Completions are still
 accepted after the fence closes, so that their tags are freed, and all of

@@ -246,7 +246,9 @@ module psb_host_bfm
     end else begin
       // Tag errors of one cycle give one HOST_PROTOCOL pulse. An entry that
       // is not free is found later by wcq and counts on its own, so tests
-      // keep it away from other errors.
+      // keep it away from other errors. Only an inserted completion has its
+      // entry looked up, and tests keep such errors out of the cycles just
+      // after the fault, where either answer is allowed.
       bit tag_error;
       tag_error = 0;
 
@@ -261,7 +263,7 @@ module psb_host_bfm
         item.accept_cycle = cycle;
         item.expected = (!in_flight || !free) ? EXPECT_REFUSE : open_now();
         if (!in_flight) tag_error = 1;
-        else if (!free) host_protocol_expected++;
+        else if (!free && open_now() == EXPECT_GRANT) host_protocol_expected++;
         if (item.expected != EXPECT_REFUSE) entry_pending[item.entry] = 1;
         tag_in_flight[item.tag] = 0;
         waiting_ack.push_back(item);

@@ -746,7 +746,12 @@ task automatic test_fence_cases();
     u_host.wait_idle();
     u_pmic.power_fail(2'b01);
     wait_mode(MODE_SHED, 2000);
-    for (int tag = 130; tag < 160; tag++) u_host.complete(tag, 1000 + tag, 0, tag);
+
+    // tag 130 names listed entry 200, which is not looked up with the fence
+    // closed
+    for (int tag = 130; tag < 160; tag++) begin
+      u_host.complete(tag, tag == 130 ? 200 : 1000 + tag, 0, tag);
+    end
     u_host.wait_acks();
     u_pmic.power_up();
     wait_mode(MODE_ARMED, 2000);
@@ -755,6 +760,7 @@ task automatic test_fence_cases();
     if (u_host.tags_in_flight() != 0) tb_error("host model still sees tags in flight");
     if (shed_req != 0) tb_error("shed requests still high after the abort");
   end
+  protocol_step("completions of a listed entry after the fence closed", count);
   u_pm.set_all(5);
   for (int tag = 0; tag < 8; tag++) u_host.admit(tag + 300);
   u_host.wait_idle();
