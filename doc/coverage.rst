@@ -91,8 +91,7 @@ Result
 ------
 
 The figures come from the ``make coverage`` stage of the clean-clone
-``.ci/run`` of the RTL just before the pool-settled flag of ``psb_fq_pool``
-was taken from its counter alone, with eight jobs.
+``.ci/run`` of the current RTL, with eight jobs.
 
 ============ ============== ======== ===========
 Figure       Target         Measured Points

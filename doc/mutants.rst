@@ -218,12 +218,11 @@ Results
 -------
 
 The figures come from the ``make mutants`` stage of the clean-clone
-``.ci/run`` of the RTL just before the pool-settled flag of ``psb_fq_pool``
-was taken from its counter alone, with eight jobs, beside the tests of ``make
-test``, three layouts and a netlist build. The stage took 1,078 s, of which
-the builds of the two top-level copies and their runs with no row selected
-took 862 s. All 44 rows that run were killed, m03 is
-equivalent and m28 and m33 are waived. On the RTL of the walk across all
+``.ci/run`` of the current RTL, with eight jobs, beside the tests of
+``make test`` and with nothing else on the machine. The stage took 815 s, of
+which the builds of the two top-level copies and their runs with no row
+selected took 661 s. All 44 rows that run were killed, m03 is equivalent and
+m28 and m33 are waived. On the RTL of the walk across all
 dies the 34 rows then in the table were killed in the same way, in 1,331 s
 on two cores.
 

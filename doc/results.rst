@@ -661,23 +661,16 @@ minutes on two cores and 30 minutes on eight. The mutation run goes beside
 ``make test``, so the two share one stage. Each run below says what else the
 machine was doing.
 
-The latest full run, with eight jobs, was made on the RTL just before its
-last change, which takes fq's pool-settled flag from its counter alone. It
-took 50 min 44 s: lint and elab 41 s, test 2,651 s with the mutants
-(1,060 s) beside it, coverage 5 s and formal 147 s, 14,958 CPU seconds in
-its stages. It passed every stage (lines 99.4%, branches 98.6%, 30 of 34
-cover properties, 44 rows killed, m03 equivalent, 2 waived), and
-``top-large_first_tie`` failed as its known-issue listing says. It ran
-beside the ``psb_fq_small`` layout and two measurement runs, so it says
-nothing of the time on a quiet machine. An earlier run of that RTL beside
-three layouts and a netlist build, with the machine in swap, took
-61 min 43 s. A run on the current RTL was stopped after 51 minutes, with 31
-of its tests done, to leave the cores to the ``psb_fq_small`` layout. On the
-current RTL, ``test-fq``, ``top-arm_after_write``,
-``top-large_arm_after_write``, ``top-arm_fault_wait``,
-``top-reset_outputs``, ``top-regs_cases``, ``top-smoke_dump``,
-``top-apb_reset_cross`` and ``top-large_dump`` pass, with the same figures,
-and ``make lint`` passes.
+The latest full run, with eight jobs and the machine to itself, was made on
+the current RTL. It took 43 min 43 s, over the target: lint and elab 39 s,
+test 2,146 s with the mutants (815 s) beside it, coverage 5 s and formal
+97 s, 15,213 CPU seconds in its stages. It passed every stage (lines 99.4%,
+branches 98.6%, 30 of 34 cover properties, 44 rows killed, m03 equivalent,
+2 waived), and ``top-large_first_tie`` failed as its known-issue listing
+says. No two-core run has been made on this RTL. Its 15,213 CPU seconds
+would take about 127 minutes on two cores, over the target of 90, because
+the two-core run below kept both cores busy for nearly all of its time
+(10,624 CPU seconds in 90 min 52 s).
 
 The clean-clone run on the RTL with read retry, with eight jobs, took
 34 min 9 s: lint and elab 81 s, test 1,692 s with the mutants (743 s) beside

@@ -10,12 +10,10 @@ manifest.
 This is release 1.0 with two features added after it: the resume walk
 across all dies, and read retry with shifted read levels. Every make test
 target named below passes on this RTL. The figures of the dump and
-power-cut measurements, of synthesis and of the netlist checks were printed
-on it, and the resume measurements on the RTL that their rows name. The
-figures of `make test`, coverage and mutation come from a CI run of the RTL
-just before its last change, which takes fq's pool-settled flag from its
-counter alone, and the tests of that flag print the same figures on this
-RTL. Read retry changes `psb_resume`, `psb_regs` and the read table of
+power-cut measurements, of synthesis, of the netlist checks and of
+`make test`, coverage and mutation were printed on it (the last three by a
+clean-clone CI run), and the resume measurements on the RTL that their rows
+name. Read retry changes `psb_resume`, `psb_regs` and the read table of
 `psb_fq`. The current RTL also mends four faults of the earlier ones: a
 journal end just behind its start (`psb_ckpt`), ARM decided on a pool total
 that lagged the registers (`psb_fq`, `psb_seq`), outputs high in the first
@@ -177,14 +175,14 @@ and full breakdown in `doc/results.rst` or in the document of its subject.
 | [Health test estimate](doc/results.rst#health-test-and-event-log) | within C / (x - 1) + 1 of the bank model's capacitance C | banks of 1,024, 700 and 2,000 read 1,024, 697 and 1,985 | `top-health` |
 | [Event log overflow](doc/results.rst#health-test-and-event-log) | the newest entries are dropped and counted | 64 entries kept in the model's order, 7 dropped | `top-log_cases` |
 | [Fence, lists and seal invariants, the DRAM lane turn and fq's resume read table at small sizes](doc/formal.rst#results) | proved | 8 full k-induction proofs, 1 bounded check (depth 8) and 5 cover runs pass | `formal` |
-| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit, on the RTL before the pool-settled flag change | `make coverage` |
-| [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 equivalent (proved on the RTL with read retry) and 2 waived, on the RTL before the pool-settled flag change. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
+| [Line and branch coverage of `rtl/`, both builds merged](doc/coverage.rst#result) | at least 90% of lines and 90% of branches | lines 99.4%, branches 98.6%, 30 of 34 cover properties hit | `make coverage` |
+| [Mutation check, 47 one-line faults](doc/mutants.rst#results) | every row killed, shown equivalent or waived (at most two) | 44 killed, m03 equivalent (proved on the RTL with read retry) and 2 waived. Rows m45 to m55 were drawn over read retry, and m52 needed the new `top-retry_seal_stop` | `mutants`, `mutant-m03-proof` (outside CI) |
 | [Murphi models of the wcq pipeline and the dump order](doc/wcq.rst) | no error in the design, each variant that drops a mechanism caught | 551,936 and 1,187,030 states without error, 5 of 5 and 5 of 5 variants caught | `make model` (outside CI) |
 | [ASAP7 synthesis of the whole large build](doc/gate_level.rst#synthesis) | fits the flow, memories in macros | 471,872 cells, 126 of them macros, on the current RTL | `make synth` (outside CI) |
 | [Worst setup slack at the slow corner, 320 MHz, before placement](doc/gate_level.rst#synthesis) | not negative | +360.7 ps, and +3,078.1 ps on the power-good route held to one period, on the current RTL | `make synth` (outside CI) |
 | [Netlist of `make synth` in Verilator, `large_dump`](doc/gate_level.rst#against-the-reference-model) | passes against the reference model | passes on the netlist of the current RTL, sealed 152,165 cycles after the line dropped, as the RTL | `netlist-test` (outside CI) |
 | [Netlist of `make synth` in Icarus from an all-X start](doc/gate_level.rst#from-an-all-x-start) | every control output known and at its reset level | all 18 checked outputs low in the reset cycle before the first edge, and known and at level in all 500 cycles after it, on the netlist of the current RTL | `netlist-xstart` (outside CI) |
-| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 50 min 44 s on eight cores on the RTL just before the pool-settled flag change, beside a layout and two measurement runs, over the target. On the RTL with read retry: 29 min 16 s on eight cores with the machine to itself, and 90 min 52 s on two cores beside a layout in swap, 52 s over the target | `.ci/run` |
+| [CI time, `.ci/run` from a clean clone](doc/results.rst#ci-time) | within 90 minutes on two cores and 30 minutes on eight | 43 min 43 s on eight cores with the machine to itself, over the target. On the RTL with read retry: 29 min 16 s on eight cores with the machine to itself, and 90 min 52 s on two cores beside a layout in swap, 52 s over the target | `.ci/run` |
 
 ## Layout
 
@@ -228,7 +226,7 @@ and each block's runs. Slacks are in picoseconds.
 | Mutants m28 and m33 waived without a proof | the sequencer never reaches m28's ckpt branch from the top level (an argument, not a proof), and Verilator reads m33's bit past the vector as 0. Both waivers are used (`doc/mutants.rst`) |
 | Layout of the large build's `psb_fq` | not routed in ten runs, the last of them on the walk across all dies, and not laid out again on the RTL with read retry or on the current RTL. On the walk across all dies the read table answers `o_rreq_ready` through a 64-way select on `i_rreq`, a path from an input to an output that missed WC setup by 269.8 ps in the ninth run and 385.1 ps in the tenth, and global routing did not converge around the die table. The release RTL's runs stopped in clock tree synthesis or global routing. The whole flash queue at the small build's parameters (`psb_fq_small`) passes on the current RTL (`doc/layout.rst`) |
 | Layout of `psb_wcq` | not routed in four runs: its clock tree over the RAMs spreads over 221 ps at BC, more than the paths from `i_rst_n` to the readies can absorb (`doc/layout.rst`) |
-| CI time on the current RTL | the latest full clean-clone run, on the RTL just before the pool-settled flag was taken from its counter, took 50 min 44 s on eight cores, over the 30 minute target, beside a layout and two measurement runs (tests 2,651 s, mutants 1,060 s beside them, formal 147 s). A run on the current RTL was stopped to leave the cores to the `psb_fq_small` layout, and the tests of the changed flag pass on it. No run with the machine to itself and no two-core run has been made on either. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
+| CI time on the current RTL | the clean-clone run with eight jobs and the machine to itself took 43 min 43 s, over the 30 minute target (tests 2,146 s, mutants 815 s beside them, formal 97 s). No two-core run has been made on this RTL, and its 15,213 CPU seconds in the stages would take about 127 minutes on two cores, over the 90 minute target. On the RTL with read retry the eight-core run with the machine to itself took 29 min 16 s, 44 s inside the target, and the two-core run 90 min 52 s, 52 s over it, beside a layout in swap (`doc/results.rst`) |
 | Memory and time of the `psb_resume` layout | its detailed router was killed at 24.3 GB on six threads, so it routes only on three threads with swap added to the machine. With read retry it peaked at 22.9 GB and took 2 hours 43 minutes (`doc/layout.rst`) |
 | Neighbouring pages with disjoint one-level windows (review case 80) | each page starts at its neighbour's level, fails, and goes through the default and the whole table, so a block whose pages decode only at levels 8 and 7 in turn costs nine reads a page and misses the 6.4 million cycle target. The order of levels is the specification's; the full-size drift run uses windows that span more than one table step (`doc/design_review.rst`) |
 | A shifted failed program kept over a shifted retarget (review case 81) | when both copies of a page decoded only at shifted levels, the lower scan position is kept even if it is a failed program that firmware cannot read back at the default; the manifest's level word says at which level it decoded. No test covers the case |
