@@ -1151,8 +1151,8 @@ from 14,694 violations after its first pass to 2,124 after its second and
 1,403 after its third in 103 minutes, and that run was stopped for lack of
 time.
 
-The run with the same settings on eight threads, with the machine to
-itself, gives the figures of the table: the block passes at 48,009 cells.
+The run with the same settings on eight threads, beside one test build on
+a single core, gives the figures of the table: the block passes at 48,009 cells.
 Its clock tree and global routing came out exactly as above, and the
 detailed router went from 14,694 violations through 2,124, 1,403, 37, 2 and
 2 to none in 48 minutes. At its own routed tree (135.3 to 204.4 ps at BC,
