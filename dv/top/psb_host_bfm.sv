@@ -257,13 +257,15 @@ module psb_host_bfm
         completion_t item;
         bit in_flight;
         bit free;
+        expect_e open_answer;
         item = complete_queue.pop_front();
         in_flight = tag_in_flight[item.tag];
         free = entry_free(item.entry);
+        open_answer = open_now();
         item.accept_cycle = cycle;
-        item.expected = (!in_flight || !free) ? EXPECT_REFUSE : open_now();
+        item.expected = (!in_flight || !free) ? EXPECT_REFUSE : open_answer;
         if (!in_flight) tag_error = 1;
-        else if (!free && open_now() == EXPECT_GRANT) host_protocol_expected++;
+        else if (!free && open_answer == EXPECT_GRANT) host_protocol_expected++;
         if (item.expected != EXPECT_REFUSE) entry_pending[item.entry] = 1;
         tag_in_flight[item.tag] = 0;
         waiting_ack.push_back(item);
